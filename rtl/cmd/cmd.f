@@ -1,0 +1,1 @@
+rtl/cmd/sk_cmd.v

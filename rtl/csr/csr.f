@@ -1,0 +1,1 @@
+rtl/csr/sk_csr.v

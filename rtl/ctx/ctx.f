@@ -1,0 +1,1 @@
+rtl/ctx/sk_ctx.v

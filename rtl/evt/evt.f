@@ -1,0 +1,1 @@
+rtl/evt/sk_evt.v

@@ -1,0 +1,1 @@
+rtl/ptw/sk_ptw.v

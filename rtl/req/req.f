@@ -1,0 +1,1 @@
+rtl/req/sk_req.v

@@ -1,0 +1,1 @@
+rtl/tlb/sk_tlb.v
