@@ -6,14 +6,15 @@ SEED ?= 1
 
 include tools/tools.mk
 
-# unit testbenches: dv/unit/NAME/tb.f with top module tb_NAME
-UNIT_TESTS := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f))))
-# top-level tests: lines of NAME SEED in dv/top/tests.txt, run with +test=NAME
-TOP_TESTS := $(shell test -f dv/top/tests.txt && awk 'NF && $$1 !~ /^\#/ {print $$1 ":" $$2}' dv/top/tests.txt)
+# unit testbenches are dv/unit/NAME/tb.f with top module tb_NAME; top-level
+# tests are lines of NAME SEED in dv/top/tests.txt, a third word "known" marks
+# a listed known issue that is reported but does not fail the target
 
-.PHONY: all lint test elab model synth pnr clean $(addprefix test-unit-,$(UNIT_TESTS))
+.PHONY: all ci tools-check lint test sim-unit sim-top elab model synth pnr clean
 
 all: lint test elab
+
+ci: lint test elab
 
 lint:
 	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module $(TOP) -f $(RTL_F)
@@ -22,19 +23,19 @@ lint:
 	slang --top $(TOP) -f $(RTL_F)
 	slang --top $(TOP) -DSK_ASAP7_MACROS -f syn/macros.f -f $(RTL_F)
 
-test: $(addprefix test-unit-,$(UNIT_TESTS)) test-top
+test:
+	python3 dv/run_tests.py
+
+sim-unit:
+	@mkdir -p $(BUILD)/unit/$(NAME)
+	$(call sim_run,dv/unit/$(NAME)/tb.f,tb_$(NAME),$(SEED),,$(BUILD)/unit/$(NAME))
+
+sim-top:
+	@mkdir -p $(BUILD)/top
+	$(call sim_run,dv/top/tb.f,tb_top,$(SEED),+test=$(NAME),$(BUILD)/top)
 
 test-unit-%:
-	@mkdir -p $(BUILD)/unit/$*
-	$(call sim_run,dv/unit/$*/tb.f,tb_$*,$(SEED),,$(BUILD)/unit/$*)
-
-test-top:
-	@mkdir -p $(BUILD)/top
-	@set -e; for t in $(TOP_TESTS); do \
-	  name=$${t%%:*}; seed=$${t##*:}; \
-	  echo "== top test $$name seed $$seed"; \
-	  $(call sim_run,dv/top/tb.f,tb_top,$$seed,+test=$$name,$(BUILD)/top); \
-	done
+	$(MAKE) sim-unit NAME=$* SEED=$(SEED)
 
 elab:
 	@mkdir -p $(BUILD)/elab

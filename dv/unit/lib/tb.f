@@ -1,0 +1,3 @@
++incdir+rtl
+-f rtl/lib/lib.f
+dv/unit/lib/tb_lib.sv
