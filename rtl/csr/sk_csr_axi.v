@@ -1,0 +1,386 @@
+`include "sk_defs.vh"
+
+module sk_csr_axi (
+    input  wire                      clk,
+    input  wire                      rst_n,
+    output wire [  `SK_AXI_ID_W-1:0] m_axi_awid,
+    output wire [`SK_AXI_ADDR_W-1:0] m_axi_awaddr,
+    output wire [               7:0] m_axi_awlen,
+    output wire [               2:0] m_axi_awsize,
+    output wire [               1:0] m_axi_awburst,
+    output wire                      m_axi_awvalid,
+    input  wire                      m_axi_awready,
+    output wire [`SK_AXI_DATA_W-1:0] m_axi_wdata,
+    output wire [`SK_AXI_STRB_W-1:0] m_axi_wstrb,
+    output wire                      m_axi_wlast,
+    output wire                      m_axi_wvalid,
+    input  wire                      m_axi_wready,
+    input  wire [  `SK_AXI_ID_W-1:0] m_axi_bid,
+    input  wire [               1:0] m_axi_bresp,
+    input  wire                      m_axi_bvalid,
+    output wire                      m_axi_bready,
+    output wire [  `SK_AXI_ID_W-1:0] m_axi_arid,
+    output wire [`SK_AXI_ADDR_W-1:0] m_axi_araddr,
+    output wire [               7:0] m_axi_arlen,
+    output wire [               2:0] m_axi_arsize,
+    output wire [               1:0] m_axi_arburst,
+    output wire                      m_axi_arvalid,
+    input  wire                      m_axi_arready,
+    input  wire [  `SK_AXI_ID_W-1:0] m_axi_rid,
+    input  wire [`SK_AXI_DATA_W-1:0] m_axi_rdata,
+    input  wire [               1:0] m_axi_rresp,
+    input  wire                      m_axi_rlast,
+    input  wire                      m_axi_rvalid,
+    output wire                      m_axi_rready,
+    input  wire                      ptw_ar_valid,
+    output wire                      ptw_ar_ready,
+    input  wire [  `SK_AXI_ID_W-1:0] ptw_ar_id,
+    input  wire [`SK_AXI_ADDR_W-1:0] ptw_ar_addr,
+    input  wire [               1:0] ptw_ar_len,
+    input  wire                      ctx_ar_valid,
+    output wire                      ctx_ar_ready,
+    input  wire [  `SK_AXI_ID_W-1:0] ctx_ar_id,
+    input  wire [`SK_AXI_ADDR_W-1:0] ctx_ar_addr,
+    input  wire [               1:0] ctx_ar_len,
+    input  wire                      cmd_ar_valid,
+    output wire                      cmd_ar_ready,
+    input  wire [  `SK_AXI_ID_W-1:0] cmd_ar_id,
+    input  wire [`SK_AXI_ADDR_W-1:0] cmd_ar_addr,
+    input  wire [               1:0] cmd_ar_len,
+    input  wire                      cmd_aw_valid,
+    output wire                      cmd_aw_ready,
+    input  wire [  `SK_AXI_ID_W-1:0] cmd_aw_id,
+    input  wire [`SK_AXI_ADDR_W-1:0] cmd_aw_addr,
+    input  wire [`SK_AXI_DATA_W-1:0] cmd_aw_data,
+    input  wire [`SK_AXI_STRB_W-1:0] cmd_aw_strb,
+    input  wire                      evt_aw_valid,
+    output wire                      evt_aw_ready,
+    input  wire [  `SK_AXI_ID_W-1:0] evt_aw_id,
+    input  wire [`SK_AXI_ADDR_W-1:0] evt_aw_addr,
+    input  wire [`SK_AXI_DATA_W-1:0] evt_aw_data,
+    input  wire [`SK_AXI_STRB_W-1:0] evt_aw_strb,
+    output wire                      mr_valid,
+    output wire [  `SK_AXI_ID_W-1:0] mr_id,
+    output wire [`SK_AXI_DATA_W-1:0] mr_data,
+    output wire [               1:0] mr_resp,
+    output wire                      mr_last,
+    output wire                      mb_valid,
+    output wire [  `SK_AXI_ID_W-1:0] mb_id,
+    output wire [               1:0] mb_resp
+);
+
+  // outstanding transactions allowed per source
+  localparam PTW_CAP = 8;
+  localparam CTX_CAP = 4;
+  localparam CMD_RD_CAP = 1;
+  localparam CMD_WR_CAP = 1;
+  localparam EVT_CAP = 2;
+  localparam WR_MAX = CMD_WR_CAP + EVT_CAP;
+  localparam WR_CNT_W = $clog2(WR_MAX + 1);
+
+  // axi encodings
+  localparam [2:0] BEAT_SIZE = 3'd4;
+  localparam [1:0] BURST_INCR = 2'b01;
+  localparam LEN_W = 2;
+
+  localparam RD_SRCS = 3;
+  localparam RD_PTW = 0;
+  localparam RD_CTX = 1;
+  localparam RD_CMD = 2;
+  localparam WR_SRCS = 2;
+  localparam WR_CMD = 0;
+  localparam WR_EVT = 1;
+
+  localparam AR_W = `SK_AXI_ID_W + `SK_AXI_ADDR_W + LEN_W;
+  localparam AW_W = `SK_AXI_ID_W + `SK_AXI_ADDR_W;
+  localparam W_W = `SK_AXI_DATA_W + `SK_AXI_STRB_W;
+
+  // ready and valid outputs stay low until the first cycle after reset
+  reg run_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_reg <= 1'b0;
+    end else begin
+      run_reg <= 1'b1;
+    end
+  end
+
+  assign m_axi_rready = run_reg;
+  assign m_axi_bready = run_reg;
+
+  // read data and write responses
+  reg                       mr_valid_reg;
+  reg  [  `SK_AXI_ID_W-1:0] mr_id_reg;
+  reg  [`SK_AXI_DATA_W-1:0] mr_data_reg;
+  reg  [               1:0] mr_resp_reg;
+  reg                       mr_last_reg;
+  reg                       mb_valid_reg;
+  reg  [  `SK_AXI_ID_W-1:0] mb_id_reg;
+  reg  [               1:0] mb_resp_reg;
+
+  wire                      r_beat = m_axi_rvalid && run_reg;
+  wire                      b_beat = m_axi_bvalid && run_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mr_valid_reg <= 1'b0;
+      mr_id_reg    <= {`SK_AXI_ID_W{1'b0}};
+      mr_resp_reg  <= `SK_AXI_RESP_OKAY;
+      mr_last_reg  <= 1'b0;
+      mb_valid_reg <= 1'b0;
+      mb_id_reg    <= {`SK_AXI_ID_W{1'b0}};
+      mb_resp_reg  <= `SK_AXI_RESP_OKAY;
+    end else begin
+      mr_valid_reg <= r_beat;
+      mb_valid_reg <= b_beat;
+      if (r_beat) begin
+        mr_id_reg   <= m_axi_rid;
+        mr_resp_reg <= m_axi_rresp;
+        mr_last_reg <= m_axi_rlast;
+      end
+      if (b_beat) begin
+        mb_id_reg   <= m_axi_bid;
+        mb_resp_reg <= m_axi_bresp;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (r_beat) begin
+      mr_data_reg <= m_axi_rdata;
+    end
+  end
+
+  assign mr_valid = mr_valid_reg;
+  assign mr_id    = mr_id_reg;
+  assign mr_data  = mr_data_reg;
+  assign mr_resp  = mr_resp_reg;
+  assign mr_last  = mr_last_reg;
+  assign mb_valid = mb_valid_reg;
+  assign mb_id    = mb_id_reg;
+  assign mb_resp  = mb_resp_reg;
+
+  // credit returns by id range
+  wire read_done = mr_valid_reg && mr_last_reg;
+  wire ptw_done = read_done && (mr_id_reg < `SK_AXI_ID_CTX_BASE);
+  wire ctx_done = read_done && (mr_id_reg >= `SK_AXI_ID_CTX_BASE) && (mr_id_reg < `SK_AXI_ID_CMD_RD);
+  wire cmd_rd_done = read_done && (mr_id_reg == `SK_AXI_ID_CMD_RD);
+  wire cmd_wr_done = mb_valid_reg && (mb_id_reg == `SK_AXI_ID_CMD_WR);
+  wire evt_done = mb_valid_reg && (mb_id_reg >= `SK_AXI_ID_EVT_WR);
+
+  // read arbitration
+  wire [RD_SRCS-1:0] rd_credit;
+  wire [RD_SRCS-1:0] rd_req;
+  wire [RD_SRCS-1:0] rd_grant;
+  wire [RD_SRCS-1:0] rd_take;
+  wire ar_space;
+  wire ar_push;
+  wire [AR_W-1:0] ar_in;
+  wire [AR_W-1:0] ar_out;
+
+  assign rd_req[RD_PTW] = ptw_ar_valid && rd_credit[RD_PTW];
+  assign rd_req[RD_CTX] = ctx_ar_valid && rd_credit[RD_CTX];
+  assign rd_req[RD_CMD] = cmd_ar_valid && rd_credit[RD_CMD];
+
+  sk_rr_arb #(
+      .N(RD_SRCS)
+  ) u_rd_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (rd_req),
+      .advance(ar_space),
+      .grant  (rd_grant)
+  );
+
+  assign rd_take = rd_grant & {RD_SRCS{ar_space}};
+  assign ar_push = |rd_take;
+  assign ptw_ar_ready = rd_take[RD_PTW];
+  assign ctx_ar_ready = rd_take[RD_CTX];
+  assign cmd_ar_ready = rd_take[RD_CMD];
+
+  assign ar_in = ({AR_W{rd_grant[RD_PTW]}} & {ptw_ar_id, ptw_ar_addr, ptw_ar_len})
+               | ({AR_W{rd_grant[RD_CTX]}} & {ctx_ar_id, ctx_ar_addr, ctx_ar_len})
+               | ({AR_W{rd_grant[RD_CMD]}} & {cmd_ar_id, cmd_ar_addr, cmd_ar_len});
+
+  sk_csr_credit #(
+      .CAP  (PTW_CAP),
+      .CNT_W(4)
+  ) u_ptw_credit (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .take (rd_take[RD_PTW]),
+      .give (ptw_done),
+      .avail(rd_credit[RD_PTW])
+  );
+
+  sk_csr_credit #(
+      .CAP  (CTX_CAP),
+      .CNT_W(3)
+  ) u_ctx_credit (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .take (rd_take[RD_CTX]),
+      .give (ctx_done),
+      .avail(rd_credit[RD_CTX])
+  );
+
+  sk_csr_credit #(
+      .CAP  (CMD_RD_CAP),
+      .CNT_W(1)
+  ) u_cmd_rd_credit (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .take (rd_take[RD_CMD]),
+      .give (cmd_rd_done),
+      .avail(rd_credit[RD_CMD])
+  );
+
+  wire ar_ready_in;
+
+  sk_csr_skid #(
+      .WIDTH(AR_W)
+  ) u_ar_skid (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(ar_push),
+      .s_ready(ar_ready_in),
+      .s_data (ar_in),
+      .m_valid(m_axi_arvalid),
+      .m_ready(m_axi_arready),
+      .m_data (ar_out)
+  );
+
+  assign ar_space = ar_ready_in && run_reg;
+
+  wire [LEN_W-1:0] ar_len;
+
+  assign {m_axi_arid, m_axi_araddr, ar_len} = ar_out;
+  assign m_axi_arlen = {{(8 - LEN_W) {1'b0}}, ar_len};
+  assign m_axi_arsize = BEAT_SIZE;
+  assign m_axi_arburst = BURST_INCR;
+
+  // write arbitration
+  wire [WR_SRCS-1:0] wr_credit;
+  wire [WR_SRCS-1:0] wr_req;
+  wire [WR_SRCS-1:0] wr_grant;
+  wire [WR_SRCS-1:0] wr_take;
+  wire               wr_space;
+  wire               wr_push;
+  wire [   AW_W-1:0] aw_in;
+  wire [    W_W-1:0] w_in;
+
+  assign wr_req[WR_CMD] = cmd_aw_valid && wr_credit[WR_CMD];
+  assign wr_req[WR_EVT] = evt_aw_valid && wr_credit[WR_EVT];
+
+  sk_rr_arb #(
+      .N(WR_SRCS)
+  ) u_wr_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (wr_req),
+      .advance(wr_space),
+      .grant  (wr_grant)
+  );
+
+  assign wr_take = wr_grant & {WR_SRCS{wr_space}};
+  assign wr_push = |wr_take;
+  assign cmd_aw_ready = wr_take[WR_CMD];
+  assign evt_aw_ready = wr_take[WR_EVT];
+
+  assign aw_in = ({AW_W{wr_grant[WR_CMD]}} & {cmd_aw_id, cmd_aw_addr})
+               | ({AW_W{wr_grant[WR_EVT]}} & {evt_aw_id, evt_aw_addr});
+  assign w_in = ({W_W{wr_grant[WR_CMD]}} & {cmd_aw_data, cmd_aw_strb})
+              | ({W_W{wr_grant[WR_EVT]}} & {evt_aw_data, evt_aw_strb});
+
+  sk_csr_credit #(
+      .CAP  (CMD_WR_CAP),
+      .CNT_W(1)
+  ) u_cmd_wr_credit (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .take (wr_take[WR_CMD]),
+      .give (cmd_wr_done),
+      .avail(wr_credit[WR_CMD])
+  );
+
+  sk_csr_credit #(
+      .CAP  (EVT_CAP),
+      .CNT_W(2)
+  ) u_evt_credit (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .take (wr_take[WR_EVT]),
+      .give (evt_done),
+      .avail(wr_credit[WR_EVT])
+  );
+
+  // write address
+  wire aw_ready_in;
+
+  sk_csr_skid #(
+      .WIDTH(AW_W)
+  ) u_aw_skid (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(wr_push),
+      .s_ready(aw_ready_in),
+      .s_data (aw_in),
+      .m_valid(m_axi_awvalid),
+      .m_ready(m_axi_awready),
+      .m_data ({m_axi_awid, m_axi_awaddr})
+  );
+
+  assign m_axi_awlen   = 8'd0;
+  assign m_axi_awsize  = BEAT_SIZE;
+  assign m_axi_awburst = BURST_INCR;
+
+  // write data is offered only after its address has been accepted, and
+  // m_axi_wvalid is the and of two flops
+  wire                w_ready_in;
+  wire                w_out_valid;
+  wire                w_fire = m_axi_wvalid && m_axi_wready;
+  wire                aw_fire = m_axi_awvalid && m_axi_awready;
+  reg  [WR_CNT_W-1:0] aw_ahead_reg;
+  reg  [WR_CNT_W-1:0] aw_ahead_next;
+  reg                 w_open_reg;
+
+  assign wr_space = aw_ready_in && w_ready_in && run_reg;
+
+  always @(*) begin
+    aw_ahead_next = aw_ahead_reg;
+    if (aw_fire && !w_fire) begin
+      aw_ahead_next = aw_ahead_reg + 1'b1;
+    end else if (w_fire && !aw_fire) begin
+      aw_ahead_next = aw_ahead_reg - 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_ahead_reg <= {WR_CNT_W{1'b0}};
+      w_open_reg   <= 1'b0;
+    end else begin
+      aw_ahead_reg <= aw_ahead_next;
+      w_open_reg   <= (aw_ahead_next != {WR_CNT_W{1'b0}});
+    end
+  end
+
+  sk_csr_skid #(
+      .WIDTH(W_W)
+  ) u_w_skid (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(wr_push),
+      .s_ready(w_ready_in),
+      .s_data (w_in),
+      .m_valid(w_out_valid),
+      .m_ready(m_axi_wready && w_open_reg),
+      .m_data ({m_axi_wdata, m_axi_wstrb})
+  );
+
+  assign m_axi_wvalid = w_out_valid && w_open_reg;
+
+  assign m_axi_wlast  = 1'b1;
+
+endmodule

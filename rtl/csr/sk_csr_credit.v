@@ -1,0 +1,39 @@
+module sk_csr_credit #(
+    parameter CAP   = 4,
+    parameter CNT_W = 3
+) (
+    input  wire clk,
+    input  wire rst_n,
+    input  wire take,
+    input  wire give,
+    output wire avail
+);
+
+  localparam [CNT_W-1:0] FULL = CAP;
+
+  reg [CNT_W-1:0] count_reg;
+  reg             avail_reg;
+  reg [CNT_W-1:0] count_next;
+
+  always @(*) begin
+    count_next = count_reg;
+    if (take && !give) begin
+      count_next = count_reg + 1'b1;
+    end else if (give && !take) begin
+      count_next = count_reg - 1'b1;
+    end
+  end
+
+  assign avail = avail_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      count_reg <= {CNT_W{1'b0}};
+      avail_reg <= 1'b1;
+    end else begin
+      count_reg <= count_next;
+      avail_reg <= (count_next != FULL);
+    end
+  end
+
+endmodule

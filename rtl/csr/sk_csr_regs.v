@@ -1,0 +1,343 @@
+`include "sk_defs.vh"
+
+module sk_csr_regs (
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire                      s_apb_psel,
+    input  wire                      s_apb_penable,
+    input  wire                      s_apb_pwrite,
+    input  wire [`SK_APB_ADDR_W-1:0] s_apb_paddr,
+    input  wire [`SK_APB_DATA_W-1:0] s_apb_pwdata,
+    input  wire [               3:0] s_apb_pstrb,
+    output wire                      s_apb_pready,
+    output wire [`SK_APB_DATA_W-1:0] s_apb_prdata,
+    output wire                      s_apb_pslverr,
+    output wire                      cfg_te,
+    output wire [     `SK_PPN_W-1:0] cfg_dt_base,
+    output wire [       `SK_RID_W:0] cfg_dt_size,
+    output wire [  `SK_REASON_W-1:0] cfg_contain_thresh,
+    input  wire                      st_contain_valid,
+    input  wire [     `SK_RID_W-1:0] st_contain_rid,
+    output wire                      cfg_cmd_en,
+    output wire [     `SK_PPN_W-1:0] cfg_cmd_base,
+    output wire [`SK_RING_LOG_W-1:0] cfg_cmd_log,
+    output wire [`SK_RING_OFF_W-1:0] cfg_cmd_tail,
+    output wire                      cfg_cmd_head_wr,
+    output wire [`SK_RING_OFF_W-1:0] cfg_cmd_head,
+    output wire                      cfg_halt_clr,
+    output wire [              31:0] cfg_ats_timeout,
+    // offsets are 16-byte aligned, so bits [3:0] of the heads and tails are not read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [`SK_RING_OFF_W-1:0] st_cmd_head,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                      st_cmd_halted,
+    input  wire                      st_cmd_busy,
+    input  wire [              31:0] st_cw_count,
+    output wire                      cfg_evt_en,
+    output wire [     `SK_PPN_W-1:0] cfg_evt_base,
+    output wire [`SK_RING_LOG_W-1:0] cfg_evt_log,
+    output wire [`SK_RING_OFF_W-1:0] cfg_evt_head,
+    output wire                      cfg_evt_tail_wr,
+    output wire [`SK_RING_OFF_W-1:0] cfg_evt_tail,
+    output wire                      cfg_msi_en,
+    output wire [      `SK_PA_W-1:0] cfg_msi_addr,
+    output wire [              31:0] cfg_msi_data,
+    output wire [     `SK_IRQ_W-1:0] cfg_irq_en,
+    output wire [     `SK_IRQ_W-1:0] cfg_irq_clr,
+    output wire                      cfg_ovf_clr,
+    output wire                      cfg_err_clr,
+    output wire                      cfg_drop_clr,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [`SK_RING_OFF_W-1:0] st_evt_tail,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [     `SK_IRQ_W-1:0] st_irq_status,
+    input  wire                      st_evt_overflow,
+    input  wire                      st_evt_error,
+    input  wire [              31:0] st_drop_count
+);
+
+  localparam DATA_W = `SK_APB_DATA_W;
+  localparam STRB_W = DATA_W / 8;
+  localparam CTRL_W = 4;
+
+  // page numbers span LO[31:12] and HI[19:0]
+  localparam PAGE_SHIFT = 12;
+  localparam BASE_LO_W = DATA_W - PAGE_SHIFT;
+  localparam BASE_HI_W = `SK_PPN_W - BASE_LO_W;
+
+  // msi address [51:2] spans LO[31:2] and HI[19:0]
+  localparam MSI_SHIFT = 2;
+  localparam MSI_HI_W = `SK_PA_W - DATA_W;
+
+  // ring offsets count 16-byte entries
+  localparam OFF_SHIFT = 4;
+  localparam OFF_W = `SK_RING_OFF_W - OFF_SHIFT;
+
+  localparam DT_SIZE_W = `SK_RID_W + 1;
+  localparam [DT_SIZE_W-1:0] DT_SIZE_MAX = 1 << `SK_RID_W;
+  localparam CONTAIN_VALID_BIT = 31;
+
+  localparam [31:0] ATS_TIMEOUT_RESET = 32'h0001_0000;
+  localparam [`SK_REASON_W-1:0] CONTAIN_THRESH_RESET = 8'd16;
+
+  reg                        ready_reg;
+  reg [          DATA_W-1:0] rdata_reg;
+  reg                        slverr_reg;
+
+  reg [          CTRL_W-1:0] ctrl_reg;
+  reg [       `SK_IRQ_W-1:0] irq_en_reg;
+  reg [       `SK_PPN_W-1:0] dt_base_reg;
+  reg [       DT_SIZE_W-1:0] dt_size_reg;
+  reg [       `SK_PPN_W-1:0] cmd_base_reg;
+  reg [  `SK_RING_LOG_W-1:0] cmd_log_reg;
+  reg [           OFF_W-1:0] cmd_tail_reg;
+  reg [       `SK_PPN_W-1:0] evt_base_reg;
+  reg [  `SK_RING_LOG_W-1:0] evt_log_reg;
+  reg [           OFF_W-1:0] evt_head_reg;
+  reg [                31:0] ats_timeout_reg;
+  reg [    `SK_REASON_W-1:0] contain_thresh_reg;
+  reg [`SK_PA_W-1:MSI_SHIFT] msi_addr_reg;
+  reg [                31:0] msi_data_reg;
+
+  reg                        cmd_head_wr_reg;
+  reg [           OFF_W-1:0] cmd_head_reg;
+  reg                        evt_tail_wr_reg;
+  reg [           OFF_W-1:0] evt_tail_reg;
+  reg                        halt_clr_reg;
+  reg                        ovf_clr_reg;
+  reg                        err_clr_reg;
+  reg                        drop_clr_reg;
+  reg [       `SK_IRQ_W-1:0] irq_clr_reg;
+
+  // read view of the addressed register
+  reg [          DATA_W-1:0] read_data;
+  reg                        read_hit;
+
+  always @(*) begin
+    read_data = {DATA_W{1'b0}};
+    read_hit  = 1'b1;
+    case (s_apb_paddr)
+      `SK_REG_ID: read_data = `SK_ID_VALUE;
+      `SK_REG_VERSION: read_data = `SK_VERSION_VALUE;
+      `SK_REG_CTRL: read_data[CTRL_W-1:0] = ctrl_reg;
+      `SK_REG_STATUS: begin
+        read_data[`SK_STATUS_CMD_HALTED]   = st_cmd_halted;
+        read_data[`SK_STATUS_EVT_OVERFLOW] = st_evt_overflow;
+        read_data[`SK_STATUS_EVT_ERROR]    = st_evt_error;
+        read_data[`SK_STATUS_CMD_BUSY]     = st_cmd_busy;
+      end
+      `SK_REG_IRQ_STATUS: read_data[`SK_IRQ_W-1:0] = st_irq_status;
+      `SK_REG_IRQ_ENABLE: read_data[`SK_IRQ_W-1:0] = irq_en_reg;
+      `SK_REG_DT_BASE_LO: read_data[DATA_W-1:PAGE_SHIFT] = dt_base_reg[BASE_LO_W-1:0];
+      `SK_REG_DT_BASE_HI: read_data[BASE_HI_W-1:0] = dt_base_reg[`SK_PPN_W-1:BASE_LO_W];
+      `SK_REG_DT_SIZE: read_data[DT_SIZE_W-1:0] = dt_size_reg;
+      `SK_REG_CMD_BASE_LO: read_data[DATA_W-1:PAGE_SHIFT] = cmd_base_reg[BASE_LO_W-1:0];
+      `SK_REG_CMD_BASE_HI: read_data[BASE_HI_W-1:0] = cmd_base_reg[`SK_PPN_W-1:BASE_LO_W];
+      `SK_REG_CMD_SIZE: read_data[`SK_RING_LOG_W-1:0] = cmd_log_reg;
+      `SK_REG_CMD_HEAD:
+      read_data[`SK_RING_OFF_W-1:OFF_SHIFT] = st_cmd_head[`SK_RING_OFF_W-1:OFF_SHIFT];
+      `SK_REG_CMD_TAIL: read_data[`SK_RING_OFF_W-1:OFF_SHIFT] = cmd_tail_reg;
+      `SK_REG_EVT_BASE_LO: read_data[DATA_W-1:PAGE_SHIFT] = evt_base_reg[BASE_LO_W-1:0];
+      `SK_REG_EVT_BASE_HI: read_data[BASE_HI_W-1:0] = evt_base_reg[`SK_PPN_W-1:BASE_LO_W];
+      `SK_REG_EVT_SIZE: read_data[`SK_RING_LOG_W-1:0] = evt_log_reg;
+      `SK_REG_EVT_HEAD: read_data[`SK_RING_OFF_W-1:OFF_SHIFT] = evt_head_reg;
+      `SK_REG_EVT_TAIL:
+      read_data[`SK_RING_OFF_W-1:OFF_SHIFT] = st_evt_tail[`SK_RING_OFF_W-1:OFF_SHIFT];
+      `SK_REG_DROP_COUNT: read_data = st_drop_count;
+      `SK_REG_CW_STATUS: read_data = st_cw_count;
+      `SK_REG_ATS_TIMEOUT: read_data = ats_timeout_reg;
+      `SK_REG_CONTAIN_THRESH: read_data[`SK_REASON_W-1:0] = contain_thresh_reg;
+      `SK_REG_CONTAIN_LAST: begin
+        read_data[`SK_RID_W-1:0]     = st_contain_rid;
+        read_data[CONTAIN_VALID_BIT] = st_contain_valid;
+      end
+      `SK_REG_MSI_ADDR_LO: read_data[DATA_W-1:MSI_SHIFT] = msi_addr_reg[DATA_W-1:MSI_SHIFT];
+      `SK_REG_MSI_ADDR_HI: read_data[MSI_HI_W-1:0] = msi_addr_reg[`SK_PA_W-1:DATA_W];
+      `SK_REG_MSI_DATA: read_data = msi_data_reg;
+      default: read_hit = 1'b0;
+    endcase
+  end
+
+  // write strobes merge the new bytes into the read view
+  wire [DATA_W-1:0] strb_mask;
+  wire [DATA_W-1:0] write_data;
+
+  genvar b;
+  generate
+    for (b = 0; b < STRB_W; b = b + 1) begin : g_strb
+      assign strb_mask[8*b+:8] = {8{s_apb_pstrb[b]}};
+    end
+  endgenerate
+
+  assign write_data = (read_data & ~strb_mask) | (s_apb_pwdata & strb_mask);
+
+  // ring sizes outside the supported range are stored clamped
+  function [`SK_RING_LOG_W-1:0] clamp_log;
+    input [`SK_RING_LOG_W-1:0] value;
+    begin
+      if (value < `SK_RING_LOG_MIN) begin
+        clamp_log = `SK_RING_LOG_MIN;
+      end else if (value > `SK_RING_LOG_MAX) begin
+        clamp_log = `SK_RING_LOG_MAX;
+      end else begin
+        clamp_log = value;
+      end
+    end
+  endfunction
+
+  wire [DT_SIZE_W-1:0] dt_size_write = (write_data[DT_SIZE_W-1:0] > DT_SIZE_MAX) ?
+      DT_SIZE_MAX : write_data[DT_SIZE_W-1:0];
+
+  // transfer phases
+  wire setup = s_apb_psel && !s_apb_penable;
+  wire write_access = s_apb_psel && s_apb_penable && s_apb_pwrite && ready_reg && read_hit;
+  wire cmd_idle = !ctrl_reg[`SK_CTRL_CMD_EN];
+  wire evt_idle = !ctrl_reg[`SK_CTRL_EVT_EN];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ready_reg  <= 1'b0;
+      rdata_reg  <= {DATA_W{1'b0}};
+      slverr_reg <= 1'b0;
+    end else begin
+      ready_reg <= 1'b1;
+      if (setup) begin
+        slverr_reg <= !read_hit;
+        if (!s_apb_pwrite) begin
+          rdata_reg <= read_data;
+        end
+      end
+    end
+  end
+
+  // programmed fields
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl_reg           <= {CTRL_W{1'b0}};
+      irq_en_reg         <= {`SK_IRQ_W{1'b0}};
+      dt_base_reg        <= {`SK_PPN_W{1'b0}};
+      dt_size_reg        <= {DT_SIZE_W{1'b0}};
+      cmd_base_reg       <= {`SK_PPN_W{1'b0}};
+      cmd_log_reg        <= `SK_RING_LOG_MIN;
+      cmd_tail_reg       <= {OFF_W{1'b0}};
+      evt_base_reg       <= {`SK_PPN_W{1'b0}};
+      evt_log_reg        <= `SK_RING_LOG_MIN;
+      evt_head_reg       <= {OFF_W{1'b0}};
+      ats_timeout_reg    <= ATS_TIMEOUT_RESET;
+      contain_thresh_reg <= CONTAIN_THRESH_RESET;
+      msi_addr_reg       <= {(`SK_PA_W - MSI_SHIFT) {1'b0}};
+      msi_data_reg       <= 32'd0;
+    end else if (write_access) begin
+      case (s_apb_paddr)
+        `SK_REG_CTRL: ctrl_reg <= write_data[CTRL_W-1:0];
+        `SK_REG_IRQ_ENABLE: irq_en_reg <= write_data[`SK_IRQ_W-1:0];
+        `SK_REG_DT_BASE_LO: dt_base_reg[BASE_LO_W-1:0] <= write_data[DATA_W-1:PAGE_SHIFT];
+        `SK_REG_DT_BASE_HI: dt_base_reg[`SK_PPN_W-1:BASE_LO_W] <= write_data[BASE_HI_W-1:0];
+        `SK_REG_DT_SIZE: dt_size_reg <= dt_size_write;
+        `SK_REG_CMD_BASE_LO: begin
+          if (cmd_idle) begin
+            cmd_base_reg[BASE_LO_W-1:0] <= write_data[DATA_W-1:PAGE_SHIFT];
+          end
+        end
+        `SK_REG_CMD_BASE_HI: begin
+          if (cmd_idle) begin
+            cmd_base_reg[`SK_PPN_W-1:BASE_LO_W] <= write_data[BASE_HI_W-1:0];
+          end
+        end
+        `SK_REG_CMD_SIZE: begin
+          if (cmd_idle) begin
+            cmd_log_reg <= clamp_log(write_data[`SK_RING_LOG_W-1:0]);
+          end
+        end
+        `SK_REG_CMD_TAIL: cmd_tail_reg <= write_data[`SK_RING_OFF_W-1:OFF_SHIFT];
+        `SK_REG_EVT_BASE_LO: begin
+          if (evt_idle) begin
+            evt_base_reg[BASE_LO_W-1:0] <= write_data[DATA_W-1:PAGE_SHIFT];
+          end
+        end
+        `SK_REG_EVT_BASE_HI: begin
+          if (evt_idle) begin
+            evt_base_reg[`SK_PPN_W-1:BASE_LO_W] <= write_data[BASE_HI_W-1:0];
+          end
+        end
+        `SK_REG_EVT_SIZE: begin
+          if (evt_idle) begin
+            evt_log_reg <= clamp_log(write_data[`SK_RING_LOG_W-1:0]);
+          end
+        end
+        `SK_REG_EVT_HEAD: evt_head_reg <= write_data[`SK_RING_OFF_W-1:OFF_SHIFT];
+        `SK_REG_ATS_TIMEOUT: ats_timeout_reg <= write_data;
+        `SK_REG_CONTAIN_THRESH: contain_thresh_reg <= write_data[`SK_REASON_W-1:0];
+        `SK_REG_MSI_ADDR_LO: msi_addr_reg[DATA_W-1:MSI_SHIFT] <= write_data[DATA_W-1:MSI_SHIFT];
+        `SK_REG_MSI_ADDR_HI: msi_addr_reg[`SK_PA_W-1:DATA_W] <= write_data[MSI_HI_W-1:0];
+        `SK_REG_MSI_DATA: msi_data_reg <= write_data;
+        default: ;
+      endcase
+    end
+  end
+
+  // side-effect pulses, one cycle after the access phase
+  wire write_status = write_access && (s_apb_paddr == `SK_REG_STATUS);
+  wire write_irq_status = write_access && (s_apb_paddr == `SK_REG_IRQ_STATUS);
+  wire [`SK_IRQ_W-1:0] ones_written = s_apb_pwdata[`SK_IRQ_W-1:0] & strb_mask[`SK_IRQ_W-1:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_head_wr_reg <= 1'b0;
+      cmd_head_reg    <= {OFF_W{1'b0}};
+      evt_tail_wr_reg <= 1'b0;
+      evt_tail_reg    <= {OFF_W{1'b0}};
+      halt_clr_reg    <= 1'b0;
+      ovf_clr_reg     <= 1'b0;
+      err_clr_reg     <= 1'b0;
+      drop_clr_reg    <= 1'b0;
+      irq_clr_reg     <= {`SK_IRQ_W{1'b0}};
+    end else begin
+      cmd_head_wr_reg <= write_access && (s_apb_paddr == `SK_REG_CMD_HEAD) && cmd_idle;
+      evt_tail_wr_reg <= write_access && (s_apb_paddr == `SK_REG_EVT_TAIL) && evt_idle;
+      halt_clr_reg    <= write_status && ones_written[`SK_STATUS_CMD_HALTED];
+      ovf_clr_reg     <= write_status && ones_written[`SK_STATUS_EVT_OVERFLOW];
+      err_clr_reg     <= write_status && ones_written[`SK_STATUS_EVT_ERROR];
+      drop_clr_reg    <= write_access && (s_apb_paddr == `SK_REG_DROP_COUNT);
+      irq_clr_reg     <= {`SK_IRQ_W{write_irq_status}} & ones_written[`SK_IRQ_W-1:0];
+      if (write_access && (s_apb_paddr == `SK_REG_CMD_HEAD) && cmd_idle) begin
+        cmd_head_reg <= write_data[`SK_RING_OFF_W-1:OFF_SHIFT];
+      end
+      if (write_access && (s_apb_paddr == `SK_REG_EVT_TAIL) && evt_idle) begin
+        evt_tail_reg <= write_data[`SK_RING_OFF_W-1:OFF_SHIFT];
+      end
+    end
+  end
+
+  assign s_apb_pready       = ready_reg;
+  assign s_apb_prdata       = rdata_reg;
+  assign s_apb_pslverr      = slverr_reg;
+
+  assign cfg_te             = ctrl_reg[`SK_CTRL_TE];
+  assign cfg_cmd_en         = ctrl_reg[`SK_CTRL_CMD_EN];
+  assign cfg_evt_en         = ctrl_reg[`SK_CTRL_EVT_EN];
+  assign cfg_msi_en         = ctrl_reg[`SK_CTRL_MSI_EN];
+  assign cfg_irq_en         = irq_en_reg;
+  assign cfg_dt_base        = dt_base_reg;
+  assign cfg_dt_size        = dt_size_reg;
+  assign cfg_contain_thresh = contain_thresh_reg;
+  assign cfg_ats_timeout    = ats_timeout_reg;
+  assign cfg_cmd_base       = cmd_base_reg;
+  assign cfg_cmd_log        = cmd_log_reg;
+  assign cfg_cmd_tail       = {cmd_tail_reg, {OFF_SHIFT{1'b0}}};
+  assign cfg_cmd_head_wr    = cmd_head_wr_reg;
+  assign cfg_cmd_head       = {cmd_head_reg, {OFF_SHIFT{1'b0}}};
+  assign cfg_halt_clr       = halt_clr_reg;
+  assign cfg_evt_base       = evt_base_reg;
+  assign cfg_evt_log        = evt_log_reg;
+  assign cfg_evt_head       = {evt_head_reg, {OFF_SHIFT{1'b0}}};
+  assign cfg_evt_tail_wr    = evt_tail_wr_reg;
+  assign cfg_evt_tail       = {evt_tail_reg, {OFF_SHIFT{1'b0}}};
+  assign cfg_msi_addr       = {msi_addr_reg, {MSI_SHIFT{1'b0}}};
+  assign cfg_msi_data       = msi_data_reg;
+  assign cfg_irq_clr        = irq_clr_reg;
+  assign cfg_ovf_clr        = ovf_clr_reg;
+  assign cfg_err_clr        = err_clr_reg;
+  assign cfg_drop_clr       = drop_clr_reg;
+
+endmodule
