@@ -1,0 +1,274 @@
+`include "sk_defs.vh"
+
+module sk_cmd_ats (
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire [           31:0] cfg_ats_timeout,
+    input  wire                   req_valid,
+    output wire                   req_ready,
+    input  wire [  `SK_RID_W-1:0] req_rid,
+    input  wire                   req_pasid_valid,
+    input  wire [`SK_PASID_W-1:0] req_pasid,
+    input  wire [   `SK_VA_W-1:0] req_addr,
+    input  wire [ `SK_SIZE_W-1:0] req_size,
+    output wire                   busy,
+    output wire                   m_atsi_valid,
+    input  wire                   m_atsi_ready,
+    output wire [  `SK_RID_W-1:0] m_atsi_rid,
+    output wire                   m_atsi_pasid_valid,
+    output wire [`SK_PASID_W-1:0] m_atsi_pasid,
+    output wire [   `SK_VA_W-1:0] m_atsi_addr,
+    output wire [ `SK_SIZE_W-1:0] m_atsi_size,
+    output wire [ `SK_ITAG_W-1:0] m_atsi_itag,
+    input  wire                   s_atsc_valid,
+    output wire                   s_atsc_ready,
+    input  wire [  `SK_RID_W-1:0] s_atsc_rid,
+    input  wire [ `SK_ITAG_W-1:0] s_atsc_itag,
+    output wire                   ev_valid,
+    input  wire                   ev_ready,
+    output wire [  `SK_RID_W-1:0] ev_rid,
+    output wire                   ev_pasid_valid,
+    output wire [`SK_PASID_W-1:0] ev_pasid,
+    output wire [   `SK_VA_W-1:0] ev_addr
+);
+
+  localparam TRACKERS = 8;
+  localparam TRK_W = 3;
+  localparam ITAGS = 1 << `SK_ITAG_W;
+  localparam QUARANTINE_SHIFT = 2;
+  localparam TIMER_W = 32 + QUARANTINE_SHIFT;
+  localparam VA_PAGE_W = `SK_VA_W - `SK_VPN_W;
+
+  localparam T_FREE = 2'd0;
+  localparam T_SEND = 2'd1;
+  localparam T_WAIT = 2'd2;
+  localparam T_QUAR = 2'd3;
+
+  // trackers
+  reg     [            1:0] state_reg            [0:TRACKERS-1];
+  reg     [ `SK_ITAG_W-1:0] itag_reg             [0:TRACKERS-1];
+  reg     [  `SK_RID_W-1:0] rid_reg              [0:TRACKERS-1];
+  reg                       pasid_valid_reg      [0:TRACKERS-1];
+  reg     [`SK_PASID_W-1:0] pasid_reg            [0:TRACKERS-1];
+  reg     [  `SK_VPN_W-1:0] vpn_reg              [0:TRACKERS-1];
+  reg     [    TIMER_W-1:0] timer_reg            [0:TRACKERS-1];
+  reg     [   TRACKERS-1:0] event_reg;
+
+  // request out
+  reg                       atsi_valid_reg;
+  reg     [  `SK_RID_W-1:0] atsi_rid_reg;
+  reg                       atsi_pasid_valid_reg;
+  reg     [`SK_PASID_W-1:0] atsi_pasid_reg;
+  reg     [   `SK_VA_W-1:0] atsi_addr_reg;
+  reg     [ `SK_SIZE_W-1:0] atsi_size_reg;
+  reg     [ `SK_ITAG_W-1:0] atsi_itag_reg;
+  reg     [      TRK_W-1:0] send_reg;
+
+  // completions in
+  reg                       ready_reg;
+  reg                       atsc_valid_reg;
+  reg     [  `SK_RID_W-1:0] atsc_rid_reg;
+  reg     [ `SK_ITAG_W-1:0] atsc_itag_reg;
+
+  // allocation
+  reg     [ `SK_ITAG_W-1:0] alloc_ptr_reg;
+  reg                       first_reg;
+  reg                       first_run_reg;
+  reg     [           31:0] first_timer_reg;
+
+  reg     [   TRACKERS-1:0] free_vec;
+  reg     [   TRACKERS-1:0] outstanding_vec;
+  reg     [   TRACKERS-1:0] match_vec;
+  reg     [      ITAGS-1:0] itag_busy;
+  reg     [      TRK_W-1:0] free_pick;
+  reg     [      TRK_W-1:0] event_pick;
+  integer                   t;
+
+  always @* begin
+    itag_busy = {ITAGS{1'b0}};
+    for (t = 0; t < TRACKERS; t = t + 1) begin
+      free_vec[t] = (state_reg[t] == T_FREE) && !event_reg[t];
+      outstanding_vec[t] = (state_reg[t] == T_SEND) || (state_reg[t] == T_WAIT);
+      match_vec[t] = atsc_valid_reg && ((state_reg[t] == T_WAIT) || (state_reg[t] == T_QUAR)) &&
+          (itag_reg[t] == atsc_itag_reg) && (rid_reg[t] == atsc_rid_reg);
+      if (!free_vec[t]) begin
+        itag_busy[itag_reg[t]] = 1'b1;
+      end
+    end
+  end
+
+  // lowest free tracker and lowest pending event
+  always @* begin
+    free_pick  = {TRK_W{1'b0}};
+    event_pick = {TRK_W{1'b0}};
+    for (t = TRACKERS - 1; t >= 0; t = t - 1) begin
+      if (free_vec[t]) begin
+        free_pick = t[TRK_W-1:0];
+      end
+      if (event_reg[t]) begin
+        event_pick = t[TRK_W-1:0];
+      end
+    end
+  end
+
+  // next itag at or after the pointer that no tracker holds
+  wire [2*ITAGS-1:0] itag_twice = {itag_busy, itag_busy};
+  wire [2*ITAGS-1:0] itag_rotated = itag_twice >> alloc_ptr_reg;
+  reg [`SK_ITAG_W-1:0] itag_offset;
+  always @* begin
+    itag_offset = {`SK_ITAG_W{1'b0}};
+    for (t = ITAGS - 1; t >= 0; t = t - 1) begin
+      if (!itag_rotated[t]) begin
+        itag_offset = t[`SK_ITAG_W-1:0];
+      end
+    end
+  end
+  wire [`SK_ITAG_W-1:0] itag_next = alloc_ptr_reg + itag_offset;
+
+  wire accept = req_valid && req_ready;
+  wire sent = atsi_valid_reg && m_atsi_ready;
+  wire event_taken = ev_valid && ev_ready;
+
+  assign req_ready = !first_reg && (|free_vec) && !atsi_valid_reg && rst_n;
+
+  // the first request after reset waits one timeout period, so that late
+  // completions of itags issued before the reset cannot match it
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      first_reg       <= 1'b1;
+      first_run_reg   <= 1'b0;
+      first_timer_reg <= 32'd0;
+    end else if (first_reg) begin
+      if (!first_run_reg) begin
+        if (req_valid) begin
+          first_run_reg   <= 1'b1;
+          first_timer_reg <= cfg_ats_timeout;
+        end
+      end else if (first_timer_reg == 32'd0) begin
+        first_reg     <= 1'b0;
+        first_run_reg <= 1'b0;
+      end else begin
+        first_timer_reg <= first_timer_reg - 32'd1;
+      end
+    end
+  end
+
+  // request register
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      atsi_valid_reg       <= 1'b0;
+      atsi_rid_reg         <= {`SK_RID_W{1'b0}};
+      atsi_pasid_valid_reg <= 1'b0;
+      atsi_pasid_reg       <= {`SK_PASID_W{1'b0}};
+      atsi_addr_reg        <= {`SK_VA_W{1'b0}};
+      atsi_size_reg        <= {`SK_SIZE_W{1'b0}};
+      atsi_itag_reg        <= {`SK_ITAG_W{1'b0}};
+      send_reg             <= {TRK_W{1'b0}};
+      alloc_ptr_reg        <= {`SK_ITAG_W{1'b0}};
+    end else if (accept) begin
+      atsi_valid_reg       <= 1'b1;
+      atsi_rid_reg         <= req_rid;
+      atsi_pasid_valid_reg <= req_pasid_valid;
+      atsi_pasid_reg       <= req_pasid;
+      atsi_addr_reg        <= req_addr;
+      atsi_size_reg        <= req_size;
+      atsi_itag_reg        <= itag_next;
+      send_reg             <= free_pick;
+      alloc_ptr_reg        <= itag_next + 1'b1;
+    end else if (sent) begin
+      atsi_valid_reg <= 1'b0;
+    end
+  end
+
+  // completion register
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ready_reg      <= 1'b0;
+      atsc_valid_reg <= 1'b0;
+      atsc_rid_reg   <= {`SK_RID_W{1'b0}};
+      atsc_itag_reg  <= {`SK_ITAG_W{1'b0}};
+    end else begin
+      ready_reg      <= 1'b1;
+      atsc_valid_reg <= s_atsc_valid && s_atsc_ready;
+      atsc_rid_reg   <= s_atsc_rid;
+      atsc_itag_reg  <= s_atsc_itag;
+    end
+  end
+
+  // tracker fields
+  always @(posedge clk) begin
+    if (accept) begin
+      itag_reg[free_pick]        <= itag_next;
+      rid_reg[free_pick]         <= req_rid;
+      pasid_valid_reg[free_pick] <= req_pasid_valid;
+      pasid_reg[free_pick]       <= req_pasid;
+      vpn_reg[free_pick]         <= req_addr[`SK_VA_W-1:VA_PAGE_W];
+    end
+  end
+
+  // tracker state, timeout and quarantine
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (t = 0; t < TRACKERS; t = t + 1) begin
+        state_reg[t] <= T_FREE;
+        timer_reg[t] <= {TIMER_W{1'b0}};
+      end
+      event_reg <= {TRACKERS{1'b0}};
+    end else begin
+      for (t = 0; t < TRACKERS; t = t + 1) begin
+        case (state_reg[t])
+          T_FREE: begin
+            if (accept && (free_pick == t[TRK_W-1:0])) begin
+              state_reg[t] <= T_SEND;
+            end
+          end
+          T_SEND: begin
+            if (sent && (send_reg == t[TRK_W-1:0])) begin
+              state_reg[t] <= T_WAIT;
+              timer_reg[t] <= {{QUARANTINE_SHIFT{1'b0}}, cfg_ats_timeout};
+            end
+          end
+          T_WAIT: begin
+            if (match_vec[t]) begin
+              state_reg[t] <= T_FREE;
+            end else if (timer_reg[t] == {TIMER_W{1'b0}}) begin
+              state_reg[t] <= T_QUAR;
+              timer_reg[t] <= {cfg_ats_timeout, {QUARANTINE_SHIFT{1'b0}}};
+              event_reg[t] <= 1'b1;
+            end else begin
+              timer_reg[t] <= timer_reg[t] - 1'b1;
+            end
+          end
+          default: begin
+            if (match_vec[t] || (timer_reg[t] == {TIMER_W{1'b0}})) begin
+              state_reg[t] <= T_FREE;
+            end else begin
+              timer_reg[t] <= timer_reg[t] - 1'b1;
+            end
+          end
+        endcase
+        if (event_taken && (event_pick == t[TRK_W-1:0])) begin
+          event_reg[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign busy               = |outstanding_vec;
+
+  assign m_atsi_valid       = atsi_valid_reg && rst_n;
+  assign m_atsi_rid         = atsi_rid_reg;
+  assign m_atsi_pasid_valid = atsi_pasid_valid_reg;
+  assign m_atsi_pasid       = atsi_pasid_reg;
+  assign m_atsi_addr        = atsi_addr_reg;
+  assign m_atsi_size        = atsi_size_reg;
+  assign m_atsi_itag        = atsi_itag_reg;
+  assign s_atsc_ready       = ready_reg && rst_n;
+
+  assign ev_valid           = |event_reg;
+  assign ev_rid             = rid_reg[event_pick];
+  assign ev_pasid_valid     = pasid_valid_reg[event_pick];
+  assign ev_pasid           = pasid_reg[event_pick];
+  assign ev_addr            = {vpn_reg[event_pick], {VA_PAGE_W{1'b0}}};
+
+endmodule
