@@ -176,12 +176,12 @@ ATS invalidation, ``m_atsi``, and completion, ``s_atsc``
    * - ``m_atsi_addr``
      - 64
      - out
-     - Base of the range, aligned to its size. 0 when the size is 0.
+     - Base of the range, aligned to its size.
    * - ``m_atsi_size``
      - 6
      - out
-     - Size of the range as log2 of bytes, 12 to 63, or 0 for the whole
-       address space.
+     - Size of the range as log2 of bytes, 12 to 63. Address 0 with size 63
+       also stands for the whole address space.
    * - ``m_atsi_itag``
      - 5
      - out
@@ -209,7 +209,7 @@ prefix ``m_axi_``. AxLOCK, AxCACHE, AxPROT, AxQOS and AxREGION are not
 driven, and the integrator ties them to a normal, non-secure data access.
 
 Every burst is INCR with a beat size of 16 bytes (``arsize`` and ``awsize``
-4) and a 16-byte aligned address. Reads have 1 to 4 beats and never cross a
+4). Reads have a 16-byte aligned address and 1 to 4 beats, and never cross a
 64-byte boundary. Every write has one beat (``awlen`` 0, ``wlast`` 1), and
 its data is presented only after its address has been accepted.
 ``m_axi_rready`` and ``m_axi_bready`` are high in every cycle outside reset.
@@ -242,8 +242,9 @@ access and treats EXOKAY as OKAY. SLVERR and DECERR are errors.
      - 4-byte store.
 
 A 4-byte store (completion wait or MSI) has ``awaddr`` equal to the store
-address with bits [3:0] cleared and ``wstrb`` set for the four bytes at
-offset address[3:0], with the data in those lanes.
+address, which is 4-byte aligned, and ``wstrb`` set for the four bytes at
+offset address[3:0] of the beat. The data is repeated in all four 32-bit
+lanes.
 
 Register port, ``s_apb``
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -354,9 +355,8 @@ of RID *r* is at ``DT_BASE`` + 32 *r* and is read as one two-beat burst.
      - Must be 0.
 
 An entry with V = 1 is illegal when a reserved bit is set, when MODE is 5 to
-7, when MODE is 2 or 4 and S2_DEPTH is 0 or 7, or when MODE is 3 or 4 and
-PT_SIZE is above 20. Fields that the mode does not use are not checked,
-except the reserved bits, which are checked in every mode.
+7, when PT_SIZE is above 20, or when MODE is 2 or 4 and S2_DEPTH is 0 or 7.
+S2_DEPTH is not checked in the modes that do not use it.
 
 PASID table
 ~~~~~~~~~~~
@@ -474,9 +474,9 @@ Translation modes
    * - 0 blocked
      - None. The request faults with BLOCKED.
    * - 1 pass-through
-     - The output address is ``s_req_addr[51:0]``. Bits [63:52] must be zero
-       (else HIGH_BITS). The permissions are the device entry's R and W,
-       and the page size is 4 KiB.
+     - The output address is ``s_req_addr[51:0]``, and bits [63:52] must be
+       zero. The permissions are the device entry's R and W, and the page
+       size is 4 KiB.
    * - 2 stage 2 only
      - One stage-2 walk of the request address from S2_ROOT with depth
        S2_DEPTH.
@@ -545,10 +545,11 @@ step that ends it decides its response and event.
      - invalid device request (reason of the check)
    * - 7
      - MODE is blocked
-     - abort, or the no-access ATS answer
+     - abort
      - I/O page fault (BLOCKED)
    * - 8
-     - translated request with ``s_req_addr[63:52]`` not zero
+     - translated request, or MODE pass-through, with ``s_req_addr[63:52]``
+       not zero
      - abort
      - I/O page fault (HIGH_BITS)
    * - 9
@@ -649,11 +650,12 @@ different permissions each get their own check.
      - abort
      - status 1, address 0, size 12, ``read_ok`` and ``write_ok`` 0
 
-An ATS translation request gets the no-access answer when its translation
-faults in steps 7, 10 or 14, with the I/O page fault event logged, and when
-the answer's ``read_ok`` and ``write_ok`` would both be 0, without an event.
-Hardware errors, invalid device entries and failed request checks abort an
-ATS request. In pass-through mode an ATS answer reports the 4 KiB page.
+An ATS translation request gets the no-access answer when its RID is
+contained (step 10) or its walk faults (step 14), with the I/O page fault
+event logged, and when the answer's ``read_ok`` and ``write_ok`` would both
+be 0, without an event. Every other failure aborts an ATS request, including
+blocked mode and the high-bits check of pass-through mode. In pass-through
+mode an ATS answer reports the 4 KiB page.
 
 The page size of an ATS answer is the size found by the walk (the smaller of
 the two stages in nested mode), except that a page above 2 MiB may be
@@ -978,16 +980,17 @@ Command execution
      - applied in every cache
    * - invalidate IOTLB pages
      - Waits until every request accepted before it has its response
-       handshake (translation fence), then waits for a free ITag and
-       presents the ATS invalidation on ``m_atsi``.
-     - the ``m_atsi`` handshake
+       handshake (translation fence), then waits for a free ITag and hands
+       the invalidation to a tracker, which presents it on ``m_atsi``.
+     - a tracker takes it
    * - completion wait
      - See `Completion wait`_.
      - the status update
 
 The invalidate-IOTLB-pages command takes ``m_atsi_addr`` from ADDR × 4096 and
-``m_atsi_size`` from SIZE, or 0 and 0 with ALL_ADDR. The block does not check
-whether the RID may use ATS.
+``m_atsi_size`` from SIZE, or 0 and 63 with ALL_ADDR. ATS invalidations are
+presented in command order. The block does not check whether the RID may use
+ATS.
 
 Completion wait
 ~~~~~~~~~~~~~~~
@@ -1287,10 +1290,10 @@ already queued waits for room in the ring.
 
 While ``CTRL.EVT_EN`` is 0 no record is written, new events are discarded
 without any status, and queued records stay queued. An error response to an
-event write or an MSI write sets ``STATUS.EVT_ERROR`` and stops writing. The
-failed record stays queued and the tail does not move. Events keep queueing,
-merging and dropping as above. Writing 1 to ``STATUS.EVT_ERROR`` resumes
-writing with the failed record. A failed MSI is not repeated.
+event write sets ``STATUS.EVT_ERROR`` and stops writing. The failed record
+and the records after it stay queued, and the tail does not move. Events keep
+queueing, merging and dropping as above. Writing 1 to ``STATUS.EVT_ERROR``
+resumes writing with the failed record.
 
 Interrupts
 ~~~~~~~~~~
@@ -1318,10 +1321,14 @@ Each cause has a bit in ``IRQ_STATUS``, cleared by writing 1, and an enable
 in ``IRQ_ENABLE``. A cause that is set in the same cycle as it is cleared
 stays set. With ``CTRL.MSI_EN`` 1, each cause that becomes set while its
 enable is 1 sends one MSI write of ``MSI_DATA`` to ``MSI_ADDR`` (AXI ID 15),
-so two causes set together send two writes. An MSI caused by an event record
-is written after that record's write response. Clearing ``CTRL.MSI_EN``
-cancels MSI writes not yet issued. Enabling a cause that is already set
-sends no MSI but raises ``irq`` when MSI is off. The completion-wait cause
+so two causes set together send two writes, one at a time. A cause that is
+set again before its MSI has been issued sends only that one. An MSI caused
+by an event record is written after that record's write response, and the
+ring-halted MSI after the record of the command event that halted the ring,
+unless event writing is stopped or the event was dropped. An error response
+to an MSI write is ignored. Clearing ``CTRL.MSI_EN`` cancels MSI writes not
+yet issued. Enabling a cause that is already set sends no MSI but raises
+``irq`` when MSI is off. The completion-wait cause
 does not pass through the event queue, so it is delivered when the event ring
 is full.
 
@@ -1488,8 +1495,8 @@ Register fields
    * - ``STATUS``
      - 2
      - EVT_ERROR
-     - Set on an error response to an event or MSI write. Writing 1 clears
-       it and resumes writing.
+     - Set on an error response to an event write. Writing 1 clears it and
+       resumes writing.
    * - ``STATUS``
      - 3
      - CMD_BUSY
