@@ -355,8 +355,9 @@ of RID *r* is at ``DT_BASE`` + 32 *r* and is read as one two-beat burst.
      - Must be 0.
 
 An entry with V = 1 is illegal when a reserved bit is set, when MODE is 5 to
-7, when PT_SIZE is above 20, or when MODE is 2 or 4 and S2_DEPTH is 0 or 7.
-S2_DEPTH is not checked in the modes that do not use it.
+7, when MODE is 2 or 4 and S2_DEPTH is 0 or 7, or when MODE is 3 or 4 and
+PT_SIZE is above 20. S2_DEPTH and PT_SIZE are not checked in the modes that
+do not use them.
 
 PASID table
 ~~~~~~~~~~~
@@ -545,17 +546,16 @@ step that ends it decides its response and event.
      - invalid device request (reason of the check)
    * - 7
      - MODE is blocked
-     - abort
+     - abort, or the no-access ATS answer
      - I/O page fault (BLOCKED)
    * - 8
-     - translated request, or MODE pass-through, with ``s_req_addr[63:52]``
-       not zero
-     - abort
-     - I/O page fault (HIGH_BITS)
-   * - 9
      - translated request, checked against the device entry's R and W
      - success with ``s_req_addr[51:0]``, or abort
      - I/O page fault (ACCESS) on abort
+   * - 9
+     - MODE is pass-through and ``s_req_addr[63:52]`` is not zero
+     - abort, or the no-access ATS answer
+     - I/O page fault (HIGH_BITS)
    * - 10
      - RID contained and the lookup misses both TLBs (see
        `Fault containment`_)
@@ -582,7 +582,8 @@ step that ends it decides its response and event.
      - see `Results`_
      - I/O page fault (ACCESS) on an aborted untranslated request
 
-A translated request needs only its device entry. Pass-through and blocked
+A translated request needs only its device entry, and bits [63:52] of its
+address are ignored. Pass-through and blocked
 requests never read a PASID entry or a table. Steps 10 to 14 can be skipped
 by a TLB hit.
 
@@ -650,12 +651,11 @@ different permissions each get their own check.
      - abort
      - status 1, address 0, size 12, ``read_ok`` and ``write_ok`` 0
 
-An ATS translation request gets the no-access answer when its RID is
-contained (step 10) or its walk faults (step 14), with the I/O page fault
-event logged, and when the answer's ``read_ok`` and ``write_ok`` would both
-be 0, without an event. Every other failure aborts an ATS request, including
-blocked mode and the high-bits check of pass-through mode. In pass-through
-mode an ATS answer reports the 4 KiB page.
+An ATS translation request gets the no-access answer whenever its result is
+an I/O page fault (steps 7, 9, 10 and 14), with the event logged, and when
+the answer's ``read_ok`` and ``write_ok`` would both be 0, without an event.
+Hardware errors, invalid device entries and failed request checks abort an
+ATS request. In pass-through mode an ATS answer reports the 4 KiB page.
 
 The page size of an ATS answer is the size found by the walk (the smaller of
 the two stages in nested mode), except that a page above 2 MiB may be
@@ -1160,8 +1160,8 @@ that a timeout carries the RID, PASID and PASID_V of its invalidation.
    * - PF
      - 0x05
      - HIGH_BITS
-     - Address bits above the table depth, or above bit 51 for pass-through
-       and translated requests, are not zero.
+     - Address bits above the table depth, or above bit 51 in pass-through
+       mode, are not zero.
    * - PF
      - 0x06
      - LEAF_LEVEL
@@ -1469,8 +1469,8 @@ Register fields
    * - ``CTRL``
      - 0
      - TE
-     - Translation enable. A request accepted while TE is 0 is aborted
-       without an event.
+     - Translation enable. While TE is 0 every request is aborted without
+       an event.
    * - ``CTRL``
      - 1
      - CMD_EN
@@ -1592,9 +1592,10 @@ Register fields
 
 A register write takes effect at the end of its access phase. The units see
 the new value up to four cycles later, so a request or command within four
-cycles of a register write may see either value. ``CTRL.TE`` is sampled once
-per request, within four cycles of its handshake, and a later change does not
-affect a request in flight. Clearing TE does not clear any cache. A change
+cycles of a register write may see either value. A request in flight when
+``CTRL.TE`` is cleared is either answered normally or aborted without an
+event, and one accepted at least four cycles after the write is aborted.
+Clearing TE does not clear any cache. A change
 of ``DT_BASE`` or ``DT_SIZE`` applies to device-entry reads that start after
 it and not to cached entries.
 
