@@ -583,9 +583,8 @@ step that ends it decides its response and event.
      - I/O page fault (ACCESS) on an aborted untranslated request
 
 A translated request needs only its device entry, and bits [63:52] of its
-address are ignored. Pass-through and blocked
-requests never read a PASID entry or a table. Steps 10 to 14 can be skipped
-by a TLB hit.
+address are ignored. Pass-through and blocked requests never read a PASID
+entry or a table. Steps 10 to 14 can be skipped by a TLB hit.
 
 The request checks are one function of the request and the device entry,
 applied whether the device entry was cached or fetched, and before any PASID
