@@ -1,0 +1,723 @@
+Sikasso-IOMMU architecture
+==========================
+
+Sikasso-IOMMU is built as seven units below the top level ``sk_iommu``, on
+one clock and one synchronous reset. One lookup pipeline, shared by the
+request unit, the context unit and the TLB unit, takes one request, replay
+or TLB maintenance operation a cycle and never stalls. Everything that cannot
+finish in the pipeline waits in one of 64 request slots, for a device-entry
+fetch or for one of eight table walkers, and comes back through the pipeline
+or straight to the response queue. All memory traffic goes through one AXI4
+port, shared by credit. The behaviour seen at the ports is specified in the
+interface specification (``doc/interface.rst``), and this document describes
+how the units produce it.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - work
+     - state
+   * - ``sk_req``
+     - Entry arbiter, request slots, stream order, request checks, response
+       and release ports, ATS answers, invalidation epochs and fences.
+     - Slot table, stream links, per-tag release state, epoch counters.
+   * - ``sk_ctx``
+     - Device-entry cache (64), PASID-context cache (128), context fetch
+       engine with four buffers, entry checks.
+     - Tags and hot fields in flops, cold fields in RAM.
+   * - ``sk_tlb``
+     - Micro-TLB (32), IOTLB (2,048), lookup, fill, range invalidation.
+     - Micro-TLB in flops, IOTLB tags and data in eight RAMs, IOTLB valid
+       bits in flops.
+   * - ``sk_ptw``
+     - Eight walkers on one step engine, walker allocation and joins, nested
+       walks, walk cache (256), fault classification, fault containment.
+     - Walker registers, walk-cache RAM, fault counts, containment bits.
+   * - ``sk_cmd``
+     - Command fetch, decode and in-order execution, fences, eight ATS
+       invalidation trackers, completion wait.
+     - Command buffer, execution state, trackers.
+   * - ``sk_evt``
+     - Event capture and merge, event queue (8), ring writes, overflow,
+       interrupt causes and MSI.
+     - Event queue, ring pointers, interrupt state.
+   * - ``sk_csr``
+     - APB4 registers and the AXI4 arbiter with per-source credits.
+     - Registers, credits, skid buffers.
+
+Shared widths, entry layouts, opcodes, event codes and register offsets are
+defined once in ``rtl/sk_defs.vh``. Units talk through the valid/ready and
+pulse channels listed under `Channels`_.
+
+Lookup pipeline
+---------------
+
+The entry arbiter in ``sk_req`` chooses one operation for each cycle, in
+this priority: TLB maintenance (an IOTLB fill or an invalidation scan step),
+a replay of a waiting slot, a new request. While a replay or request waits,
+a scan step is granted at most every second cycle, so that an invalidation
+of the whole array cannot starve requests. ``s_req_ready`` is registered and
+is high only when a slot is free and the arbiter can give the request an
+entry cycle, so a request that is accepted never waits.
+
+Maintenance enters the same pipeline as lookups and takes effect at a fixed
+stage, so a lookup sees exactly the fills and invalidation steps that entered
+before it. Cycle 0 is the request handshake.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - ``sk_req``
+     - ``sk_ctx``
+     - ``sk_tlb``
+   * - 1
+     - slot written, search for the stream's youngest slot and link
+     - device-cache tag compare
+     - micro-TLB address and PASID compare
+   * - 2
+     -
+     - hot fields (domain, mode, R, W, ATS, PT_SIZE)
+     - micro-TLB domain and kind compare, IOTLB set index to the RAMs
+   * - 3
+     - request checks, response or park of micro-TLB hits and of results
+       decided from the device entry
+     - cold fields (roots, depth) from RAM or fetch buffer
+     - micro-TLB data select, IOTLB RAM read
+   * - 4
+     - first response cycle of micro-TLB hits
+     -
+     - IOTLB tag compare over four ways of both granules
+   * - 5
+     - response or park of IOTLB hits, context fetch or walk requests for
+       misses
+     -
+     - IOTLB data select, micro-TLB fill from an IOTLB hit
+
+The micro-TLB compare is split so that its address part runs in cycle 1 beside
+the device-cache lookup, and only the domain and tag-kind compare waits for
+the device entry. The IOTLB set index is the virtual page number XORed with
+the low bits of the domain, sent to the RAMs in cycle 2 once the domain is
+known, so guests that use the same I/O virtual addresses fall in different
+sets. Scan steps use the same hash. The access check combines the entry's R
+and W with the device entry's R and W and the request's direction. Device
+permission never enters a TLB entry, so requesters of one domain with
+different permissions share entries safely.
+
+Slots and ordering
+------------------
+
+A slot is taken at the request handshake and freed at the response
+handshake. When it is written, the slot records its predecessor, the
+youngest slot of the same RID and stream, found by a search over all 64
+slots. A result may enter the response queue at once only if its
+predecessor has already entered it. Otherwise it is parked in the slot, and
+a selector moves parked results whose predecessor has left, one per cycle,
+oldest first. Hits therefore pass misses of other streams, and misses of
+different streams finish in any order. A full response queue parks results
+and never stalls the pipeline. The response fields are formed as the result
+leaves, with the page offset taken from the request address, and aborts and
+no-access answers carry address 0 and size 12.
+
+Releases are tracked per tag, not per slot, so a late release never holds a
+slot. With 10-bit tags and 64 requesters the tag space covers a release
+delay of about 1,000 cycles at the target rate.
+
+The request checks are one function (``sk_req_check``) of the request and
+the device entry. They run in cycle 3 on a device-cache hit, and on every
+replay that carries a fetched entry, before any PASID or table read.
+
+Context fetch
+-------------
+
+A device-cache miss parks the request and asks the context fetch engine in
+``sk_ctx`` for the entry, one two-beat read at ``DT_BASE`` + 32 × RID. A
+fetch for a RID already being fetched merges into the same buffer. There are
+four buffers, one AXI ID each. The engine checks the entry and fills the
+device cache, and each waiting slot replays through the pipeline carrying
+the buffer number, so the replay cannot miss the device cache again and a
+TLB hit still answers it. When no buffer is free the slot waits for one and
+replays as a plain lookup. A buffer is freed when no slot waits on it or
+will replay from it.
+
+The device cache replaces entries in rotation, so a round robin over 65
+requesters misses about once per round rather than on every request, as LRU
+would. Hot fields sit in flops for the cycle-2 select, and the roots and
+depth sit in a RAM read in cycle 3.
+
+Walkers ask the same engine for PASID-table entries on a PASID-context miss.
+A PASID context holds the stage-1 root and depth and, once a walk has
+translated it, the root's system physical page, which saves the stage-2 walk
+of the root on later walks. PASID contexts are tagged with RID, domain and
+PASID.
+
+Walks
+-----
+
+A lookup in a translating mode that misses both TLBs sends a walk request to
+``sk_ptw`` in cycle 5, and gets one of five answers a cycle later:
+
+.. list-table::
+   :header-rows: 1
+
+   * - answer
+     - meaning
+   * - START
+     - A free walker starts on the request.
+   * - JOIN
+     - A walker that is open, not stale and working on the same domain,
+       PASID and 4 KiB page takes the slot.
+   * - RESULT
+     - A walker that has delivered but still keeps its key answers at once.
+   * - WAIT
+     - No walker can be given, and the slot waits.
+   * - CONTAINED
+     - The RID is contained, and the slot faults without a walk.
+
+When a walker frees while slots wait, it is reserved for the oldest waiting
+slot in the cycle it frees, and that slot replays through the pipeline with
+the reservation. A new miss can therefore never take a walker that an older
+one waits for. The replay re-reads the device entry, so an invalidation that
+completed while the slot waited is seen. One RID holds at most four walkers
+while misses of other RIDs wait.
+
+A walker closes to joins one cycle before it delivers, so a join cannot land
+after the delivery list was taken. After delivery it keeps its key and result
+until its IOTLB fill has passed the IOTLB read stage, and a miss for the same
+page in that gap takes the result (RESULT) instead of starting a second walk.
+
+The eight walker contexts share one step engine that performs one step a
+cycle, a walk-cache probe, a read issue or an entry decode. Each walker has
+at most one read outstanding, on its own AXI ID. The walk cache holds 256
+entries tagged by stage, level, domain and, for stage 1, PASID. A stage-1
+entry holds the system physical page of the next table, already translated
+through stage 2, so a hit skips the nested translation as well. A walk probes
+the deepest cached level first.
+
+The walk checks each entry in the order the interface specification gives.
+Because levels fall strictly within each stage, a walk makes at most 6
+stage-1 reads, 6 stage-2 reads for each of 6 stage-1 tables, and 6 for the
+final address, 48 in all. An AXI error on a table read ends the walk for
+every joined slot with a page-table hardware error. A walk never tests the
+request's direction. It returns the combined permissions, fills the caches,
+and each joined slot runs its own access check.
+
+A walker that is not stale fills the walk cache and the PASID context as it
+goes, and sends one TLB fill when it ends in a translation. The fill carries
+the true page size, and ``sk_tlb`` writes the micro-TLB with it and the
+IOTLB with the 4 KiB entry or the 2 MiB entry that covers the request.
+
+Fault containment
+~~~~~~~~~~~~~~~~~
+
+``sk_ptw`` counts consecutive faulted walks per RID in a table of 64 counters
+(8 bits each), replaced by age. When a count reaches ``CONTAIN_THRESH`` while
+the RID owns eight or more slots waiting on walks, the RID's bit is set in
+the containment array, 65,536 bits held as two banks of 256 × 128 bits. The
+bit is read with each walk request, so it survives device-cache and counter
+replacement. Further misses of the RID are answered CONTAINED in cycle 6,
+and each walk that the RID started ends at its next read return. Slots of
+other RIDs joined to such a walk are sent back to wait for a walker. The bit
+is cleared by invalidate-device-entry of the RID, and the whole array is
+cleared by a sweep of 256 cycles after reset, during which ``s_req_ready``
+stays low.
+
+Cutting the walks short matters because a contained RID's later aborts answer
+in stream order behind its older misses.
+
+Caches and invalidation
+-----------------------
+
+The micro-TLB holds 32 entries in flops, each with its own power-of-two page
+size, and replaces them in rotation. The IOTLB is two arrays, one of 4 KiB
+pages and one of 2 MiB pages, each of 256 sets of four ways, and each way is
+a 256 × 128 single-port RAM, so one lookup reads both granules in the same
+cycle and a fill writes one way without a mask. The IOTLB valid bits are
+flops, so a scan step reads the tags of one set and clears valid bits
+without writing the RAM. A 1 GiB or 512 GiB page is stored as the 2 MiB
+splinter that covers the request. A splinter is a 2 MiB page for lookup and
+invalidation, and a micro-TLB fill from an IOTLB hit caps the size at 2 MiB,
+so an invalidation that misses one splinter cannot bring the whole large page
+back. Only the walker's own fill carries the true size into the micro-TLB.
+
+TLB tags hold domain, PASID (0 for requests without one), virtual page, size
+and the kind (s1, s2) given by the mode. Invalidations are exact where that
+is cheap and conservative elsewhere:
+
+- Invalidate pages for stage 1 clears entries of the domain with s1 = 1 that
+  overlap the range, for one PASID or all.
+- Invalidate pages for stage 2 clears stage-2-only entries that overlap the
+  range and every nested entry of the domain, because a nested entry does not
+  keep its guest physical address. It also clears every PASID context of the
+  domain, because those hold stage-1 roots translated through stage 2.
+- Both clear every walk-cache entry of the domain.
+- Invalidate device entry clears the device entry, every PASID context of
+  the RID and its containment bit.
+
+The micro-TLB clears every matching entry in one cycle. The IOTLB is scanned
+set by set, only the sets that the range can touch for the domain, or every
+set when the range is larger than the array.
+
+Stale marks
+~~~~~~~~~~~
+
+An invalidation window opens when ``sk_cmd`` starts applying an invalidation
+(``inv_valid`` rises) and closes when every unit has reported done, which for
+``sk_tlb`` is when its last scan step has left the pipeline. A fill carrier
+that is active in any cycle of the window becomes stale. The carriers are:
+
+- each walker, including one that has delivered and still waits for its
+  IOTLB fill to pass the read stage
+- each context fetch buffer
+- each lookup in the pipeline, which could fill the micro-TLB from an IOTLB
+  hit or start a walker
+- each replay that carries fields from a stale fetch buffer
+
+A stale lookup passes its mark on, through ``wr_stale``, to the walker it
+starts. A stale carrier still delivers its result to its own slots, because
+those requests were in flight during the invalidation, but fills no cache and
+accepts no joins. A slot that waits for a walker holds no walker to mark, so
+it replays through the pipeline when a walker is reserved for it and
+re-reads its device entry then, and a lookup during a window carries the
+mark to the walker it starts.
+
+Epochs and fences
+-----------------
+
+``sk_req`` keeps a 2-bit invalidation epoch and two counters for each epoch,
+translations in flight and successful DMA responses not yet released. A slot
+records the current epoch at its handshake. At its response handshake the
+slot's own epoch, not the current one, moves from the first counter to the
+second in the same cycle if the response was a successful untranslated or
+translated read or write, and the tag keeps that epoch until its release.
+
+A fence advances the epoch and completes when every older epoch has drained.
+A translation fence waits for the in-flight counters only, and a DMA fence
+waits for the unreleased counters as well. The epoch never advances into an
+epoch whose counters are not zero, so the next fence waits until that epoch
+has drained.
+
+``sk_cmd`` uses a translation fence before each ATS invalidation, so that
+every ATS answer given with an old translation is at the port before the
+invalidation is presented. A completion wait first waits for every
+outstanding ATS invalidation to complete or time out, so that translated
+requests the device sent before completing are counted in older epochs, and
+then runs a DMA fence, its store and its status update.
+
+Commands
+--------
+
+``sk_cmd`` fetches from the ring between head and tail in bursts of up to
+four entries into a four-entry buffer, and executes one command at a time.
+The head moves when a command completes, and a halt leaves it at the failing
+command. An invalidation drives the invalidation bus until ``sk_ctx``,
+``sk_tlb`` and ``sk_ptw`` have each reported done, which gives the ordering
+interlocks of the reference talk *IO Memory Management Hardware Goes
+Mainstream* (section "Software Interface, Commands").
+
+The eight ATS trackers each hold one invalidation from its hand-over until
+its completion or timeout. ITags are allocated round robin, skipping ITags
+held by a tracker, and a timed-out tracker keeps its ITag in quarantine for
+four more timeout periods or until the late completion arrives. After reset
+the first invalidation waits one timeout period before it is presented.
+
+Events and interrupts
+---------------------
+
+``sk_req`` (source 0) and ``sk_cmd`` (source 1) post events as pulses, at
+most one a cycle each, and never wait. ``sk_evt`` registers both, merges an
+event into the youngest queued record that has not yet been issued when the
+key matches, and pushes it otherwise, source 0 first. An event that finds
+the queue of eight full or the ring full is dropped and counted. Records are
+issued in order, up to two writes in flight, and the tail moves on each OKAY
+response. After an error response nothing more is issued, and once the writes
+in flight have returned the issue pointer rewinds to the oldest record not
+acknowledged, which is written again when software clears the error.
+
+Interrupt causes set ``IRQ_STATUS`` bits. With MSI on, each cause that rises
+while enabled marks an MSI as pending, and the pending MSIs go out one at a
+time. The ring-halted MSI waits until the records queued before the halt
+have been written, so software finds the illegal-command record when the
+interrupt arrives.
+
+Memory port
+-----------
+
+``sk_csr`` arbitrates reads among ``sk_ptw``, ``sk_ctx`` and ``sk_cmd`` and
+writes among ``sk_cmd`` and ``sk_evt``, round robin among sources that hold a
+credit. Credits cap the outstanding transactions of each source:
+
+.. list-table::
+   :header-rows: 1
+
+   * - source
+     - AXI IDs
+     - credits
+   * - walkers
+     - 0 to 7
+     - 8 reads
+   * - context fetch
+     - 8 to 11
+     - 4 reads
+   * - command fetch
+     - 12
+     - 1 read
+   * - completion-wait store
+     - 13
+     - 1 write
+   * - event and MSI writes
+     - 14, 15
+     - 2 writes
+
+A fault storm in the walkers therefore cannot delay a context fetch, a
+command fetch or an event write by more than one arbitration round. Read data
+and write responses are registered and broadcast by ID, and each source takes
+the beats of its own IDs without back-pressure, so ``rready`` and ``bready``
+are always high. Write data is offered only after its address has been
+accepted. Address and data channels pass through skid buffers so that every
+AXI output is a flop.
+
+Flow control and errors
+-----------------------
+
+The pipeline never stalls. Results that cannot leave park in their slots,
+misses wait in their slots for a fetch buffer or a walker, and maintenance
+waits in ``sk_tlb`` for an entry grant. Event sources never wait on
+``sk_evt``, and a full queue or ring drops events with a count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - condition
+     - response
+     - event
+     - other effect
+   * - device entry not valid or illegal, PASID entry illegal
+     - abort
+     - invalid device entry
+     - none
+   * - device-table or PASID-table read error
+     - abort
+     - device-table hardware error
+     - none
+   * - page fault in either stage, blocked, access check, containment
+     - abort, or the no-access ATS answer
+     - I/O page fault
+     - fault count of the RID for walk faults
+   * - table read error
+     - abort for every joined slot
+     - page-table hardware error
+     - none
+   * - failed request check
+     - abort
+     - invalid device request
+     - none
+   * - illegal command, fetch or store error
+     - none
+     - illegal command, command hardware error
+     - ring halted
+   * - ATS invalidation timeout
+     - none
+     - IOTLB invalidate timeout
+     - counted complete, ITag quarantined
+   * - event queue or ring full
+     - none
+     - dropped
+     - overflow bit, drop count
+
+No error stalls the pipeline, holds a walker past its last read, or blocks
+another requester.
+
+RAMs
+----
+
+.. list-table::
+   :header-rows: 1
+
+   * - array
+     - size
+     - RAM
+   * - IOTLB ways
+     - 8 × 256 × 128
+     - single port, one per way
+   * - walk cache
+     - 256 × up to 128
+     - single port
+   * - device-entry cold fields
+     - 64 × up to 128
+     - single port
+   * - PASID-context cache
+     - 128 × up to 128
+     - single port
+   * - containment bits
+     - 2 × 256 × 128
+     - single port
+
+Every RAM sits behind one wrapper per port type with a simulation model, and
+arrays above 4,096 bits map to the platform's macros in synthesis.
+
+Budgets
+-------
+
+All-hit traffic needs one entry cycle, one IOTLB read and one response a
+cycle, and at a hit latency of 6 cycles holds about 6 of the 64 slots, so the
+0.95 responses per cycle target is limited only by maintenance cycles.
+
+A fault found from cached state costs one pipeline cycle. A fault found by a
+walk costs 1 to 48 reads, up to 14,400 cycles at 300 cycles a read. A
+faulting requester with one turn in 65 holds a few slots while its walks keep
+up. When they do not, it reaches eight waiting walks, is contained, and
+within one read time holds only the slots of requests still in the pipeline.
+The containment bit outlives device-cache replacement, so the stall before
+containment happens once per RID and not once per eviction. In steady state
+the other 64 requesters keep over 98% of the entry cycles.
+
+Channels
+--------
+
+Every channel below is wired in ``sk_iommu`` by name. Widths are those of
+``rtl/sk_defs.vh``. A channel with ``valid`` and ``ready`` transfers when both
+are high at a rising edge. A channel without ``ready`` is a pulse that the
+receiver must take in the cycle it is presented. A signal named ``c2_*``,
+``t3_*`` and so on is valid during that cycle of the lookup pipeline, counted
+from the request handshake in cycle 0, and is a function of the sender's
+registers of that stage (and RAM outputs where stated).
+
+Lookup pipeline channels
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - signals
+     - from, to
+     - cycle
+     - meaning
+   * - ``p1_op``, ``p1_slot``, ``p1_cbuf_valid``, ``p1_cbuf``, ``p1_rid``,
+       ``p1_pasid_valid``, ``p1_pasid``, ``p1_addr``, ``p1_write``, ``p1_kind``
+     - ``sk_req`` to ``sk_ctx``, ``sk_tlb``
+     - 1
+     - Registered outputs of the entry arbiter. ``p1_op`` is NONE, LOOKUP,
+       FILL or SCAN. A LOOKUP is a new request or a replay of a slot. A replay
+       that carries a fetched device entry has ``p1_cbuf_valid`` set and names
+       the context buffer that holds the entry. FILL and SCAN carry no fields
+       on this bus, and ``sk_tlb`` takes them from its own maintenance
+       register.
+   * - ``mnt_valid``, ``mnt_scan``
+     - ``sk_tlb`` to ``sk_req``
+     - any
+     - ``sk_tlb`` holds one maintenance operation. ``mnt_valid`` asks for an
+       entry cycle, ``mnt_scan`` says it is a scan step. The grant is
+       ``p1_op`` equal to FILL or SCAN in a later cycle, and ``sk_tlb`` drops
+       ``mnt_valid`` or presents its next operation in the cycle after the
+       grant. Maintenance has priority over replays and new requests, except
+       that a scan step is granted at most every second cycle while a request
+       or replay waits.
+   * - ``c2_hit``, ``c2_stale``, ``c2_status``, ``c2_reason``, ``c2_domain``,
+       ``c2_mode``, ``c2_r``, ``c2_w``, ``c2_ats``, ``c2_pt_size``
+     - ``sk_ctx`` to ``sk_req``, ``sk_tlb``
+     - 2
+     - Device entry of the LOOKUP in cycle 2. ``c2_hit`` is set on a
+       device-cache hit and on every replay with ``p1_cbuf_valid``.
+       ``c2_status`` is OK, INVALID_DTE (with ``c2_reason``) or DT_HW_ERROR.
+       The last two come only from a fetch buffer. ``c2_stale`` is set when
+       the fields come from a fetch that overlapped an invalidation window.
+   * - ``c3_s2_root``, ``c3_s2_depth``, ``c3_pt_ptr``
+     - ``sk_ctx`` to ``sk_req``
+     - 3
+     - Cold fields of the same entry, from RAM or the fetch buffer.
+   * - ``t3_hit``, ``t3_ppn``, ``t3_size``, ``t3_r``, ``t3_w``
+     - ``sk_tlb`` to ``sk_req``
+     - 3
+     - Micro-TLB hit with the output page number, page size as log2 of bytes
+       and the entry's permissions. Device permission is not applied.
+   * - ``t5_hit``, ``t5_ppn``, ``t5_size``, ``t5_r``, ``t5_w``
+     - ``sk_tlb`` to ``sk_req``
+     - 5
+     - IOTLB hit. The size is at most 2 MiB, because larger pages are stored
+       as splinters.
+
+``sk_tlb`` derives the tag kind of a lookup from ``c2_mode``. A request
+without a PASID uses PASID 0 in every tag. Pass-through, blocked and
+translated requests never hit and never fill. ``sk_tlb`` fills the micro-TLB
+in cycle 5 from an IOTLB hit of a LOOKUP that is not stale, with the size
+capped at 2 MiB.
+
+Context fetch channels
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - signals
+     - from, to
+     - meaning
+   * - ``cm_valid``, ``cm_slot``, ``cm_rid``
+     - ``sk_req`` to ``sk_ctx``
+     - Pulse in cycle 5 for a LOOKUP whose device entry missed.
+   * - ``cm_ack_valid``, ``cm_ack_slot``, ``cm_ack_accept``, ``cm_ack_buf``,
+       ``cm_ack_done``
+     - ``sk_ctx`` to ``sk_req``
+     - Pulse one cycle after ``cm_valid``. With ``cm_ack_accept`` the slot
+       waits on buffer ``cm_ack_buf``, merged with any fetch of the same RID.
+       With ``cm_ack_done`` as well, that fetch has already completed and the
+       slot may replay at once. Without ``cm_ack_accept`` no buffer was free,
+       and the slot waits until ``cbuf_avail`` and then replays as a plain
+       lookup.
+   * - ``cd_valid``, ``cd_buf``
+     - ``sk_ctx`` to ``sk_req``
+     - Pulse when buffer ``cd_buf`` holds its checked entry or error. Every
+       slot waiting on it becomes ready to replay with ``p1_cbuf_valid``.
+   * - ``crel_valid``, ``crel_buf``
+     - ``sk_req`` to ``sk_ctx``
+     - Pulse when no slot waits on or will replay from the buffer. The buffer
+       accepts no merge after ``cd_valid`` unless it is still held, and is
+       free the cycle after ``crel_valid``.
+   * - ``cbuf_avail``
+     - ``sk_ctx`` to ``sk_req``
+     - At least one fetch buffer is free.
+
+Walk channels
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - signals
+     - from, to
+     - meaning
+   * - ``wr_valid``, ``wr_slot``, ``wr_rid``, ``wr_domain``, ``wr_mode``,
+       ``wr_pasid``, ``wr_vpn``, ``wr_s2_root``, ``wr_s2_depth``,
+       ``wr_pt_ptr``, ``wr_stale``, ``wr_rsv_valid``, ``wr_rsv_walker``
+     - ``sk_req`` to ``sk_ptw``
+     - Pulse in cycle 5 for a LOOKUP that missed both TLBs in a translating
+       mode. ``wr_pasid`` is 0 for a request without a PASID. ``wr_stale``
+       marks a lookup that overlapped an invalidation window or used stale
+       context fields, and a walker started for it is stale. With
+       ``wr_rsv_valid`` the slot is the replay that holds the reservation of
+       ``wr_rsv_walker``.
+   * - ``wr_rsv_release``, ``wr_rsv_walker``
+     - ``sk_req`` to ``sk_ptw``
+     - Pulse in cycle 5 when a replay that holds a reservation needs no walk
+       (it hit, or its device entry missed). The walker is free again.
+   * - ``wa_valid``, ``wa_slot``, ``wa_kind``, ``wa_walker``, ``wa_status``,
+       ``wa_reason``, ``wa_ppn``, ``wa_size``, ``wa_r``, ``wa_w``
+     - ``sk_ptw`` to ``sk_req``
+     - Pulse one cycle after ``wr_valid`` with the answer of `Walks`_.
+       START or JOIN, the slot waits on ``wa_walker``. WAIT, the slot waits
+       for ``wf_valid``. RESULT carries the result fields. CONTAINED aborts
+       the slot as an I/O page fault with the containment reason.
+   * - ``ww_any``
+     - ``sk_req`` to ``sk_ptw``
+     - At least one slot waits for a walker.
+   * - ``wf_valid``, ``wf_walker``
+     - ``sk_ptw`` to ``sk_req``
+     - Pulse when the walker is free and reserved for the oldest waiting
+       slot, which ``sk_req`` replays with ``wr_rsv_valid``. Sent only while
+       ``ww_any`` is high.
+   * - ``dl_valid``, ``dl_walker``, ``dl_status``, ``dl_reason``, ``dl_ppn``,
+       ``dl_size``, ``dl_r``, ``dl_w``, ``dl_rewait_others``, ``dl_rid``
+     - ``sk_ptw`` to ``sk_req``
+     - Pulse when the walker delivers to every slot waiting on it. The size is
+       the true combined page size. With ``dl_rewait_others`` the walk was cut
+       by containment of ``dl_rid``, so slots of that RID take the result and
+       the others wait for a walker again.
+   * - ``fl_valid``, ``fl_ready``, ``fl_walker``, ``fl_domain``, ``fl_pasid``,
+       ``fl_s1``, ``fl_s2``, ``fl_vpn``, ``fl_size``, ``fl_ppn``, ``fl_r``,
+       ``fl_w``
+     - ``sk_ptw`` to ``sk_tlb``
+     - TLB fill from a walk that is not stale and ended in a translation.
+       ``fl_vpn`` is the 4 KiB page of the walked request.
+   * - ``fp_valid``, ``fp_walker``
+     - ``sk_tlb`` to ``sk_ptw``
+     - Pulse when the fill has passed the IOTLB read stage or was dropped.
+       The walker keeps its key and result for joins until then.
+   * - ``pc_req_*``, ``pc_rsp_*``
+     - ``sk_ptw`` to ``sk_ctx`` and back
+     - PASID context request (valid, ready) and response (pulse) for a
+       walker. The response gives the stage-1 root and depth and, when
+       cached, the root's system physical page.
+   * - ``pc_upd_*``
+     - ``sk_ptw`` to ``sk_ctx``
+     - Pulse when a walker that is not stale has translated the stage-1 root,
+       which the PASID context stores.
+
+Invalidation and fence channels
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - signals
+     - from, to
+     - meaning
+   * - ``inv_valid``, ``inv_type``, ``inv_rid``, ``inv_domain``,
+       ``inv_pasid``, ``inv_all_pasid``, ``inv_stage2``, ``inv_all_addr``,
+       ``inv_vpn``, ``inv_size``
+     - ``sk_cmd`` to ``sk_ctx``, ``sk_tlb``, ``sk_ptw``, ``sk_req``
+     - Held from the start of an invalidation until all three units have
+       pulsed done, then low for at least one cycle. ``inv_valid`` high is the
+       invalidation window, and every fill carrier active in any cycle of it
+       becomes stale.
+   * - ``inv_done_ctx``, ``inv_done_tlb``, ``inv_done_ptw``
+     - units to ``sk_cmd``
+     - One pulse per invalidation when the unit's part is complete. For
+       ``sk_tlb`` that is when the last scan step has left the pipeline.
+   * - ``fn_valid``, ``fn_ready``, ``fn_dma``
+     - ``sk_cmd`` to ``sk_req``
+     - Fence request. ``fn_dma`` selects a DMA fence, otherwise a
+       translation fence.
+   * - ``fn_done``
+     - ``sk_req`` to ``sk_cmd``
+     - Pulse when the accepted fence has completed.
+
+Event, memory and register channels
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - signals
+     - from, to
+     - meaning
+   * - ``ev_valid``, ``ev_type``, ``ev_reason``, ``ev_rid``,
+       ``ev_pasid_valid``, ``ev_pasid``, ``ev_write``, ``ev_addr``
+     - ``sk_req`` (source 0) and ``sk_cmd`` (source 1) to ``sk_evt``
+     - Event pulse, at most one a cycle from each source. ``sk_evt`` never
+       stalls a source.
+   * - ``cw_irq``, ``halt_irq``
+     - ``sk_cmd`` to ``sk_evt``
+     - Pulses that set the completion-wait and ring-halted interrupt causes.
+   * - ``<src>_ar_valid``, ``_ready``, ``_id``, ``_addr``, ``_len``
+     - ``sk_ptw``, ``sk_ctx``, ``sk_cmd`` to ``sk_csr``
+     - Read request. ``_len`` is beats minus one (at most four beats). The
+       address is 16-byte aligned.
+   * - ``mr_valid``, ``mr_id``, ``mr_data``, ``mr_resp``, ``mr_last``
+     - ``sk_csr`` to all readers
+     - Read data beat, broadcast. Each source takes the beats of its own IDs
+       and must always accept them.
+   * - ``<src>_aw_valid``, ``_ready``, ``_id``, ``_addr``, ``_data``,
+       ``_strb``
+     - ``sk_cmd``, ``sk_evt`` to ``sk_csr``
+     - Single-beat write with its data.
+   * - ``mb_valid``, ``mb_id``, ``mb_resp``
+     - ``sk_csr`` to writers
+     - Write response, broadcast by ID.
+   * - ``cfg_*``, ``st_*``
+     - ``sk_csr`` to units and back
+     - Register fields and status. ``cfg_*_clr``, ``cfg_*_wr`` and
+       ``cfg_halt_clr`` are one-cycle pulses on the APB write.
+
+Protocol models
+---------------
+
+The invalidation protocol (walks, fills, stale marks, epochs and fences,
+completion waits, ATS invalidations, timeouts and ITag reuse) is to be
+model-checked with one message-level model, and the lookup pipeline with its
+fills, scan steps, stale marks, walker joins and stream links with a second,
+cycle-level model. Both are built at the smallest size at which requests
+collide. What they find and leave out is recorded here once they run.
