@@ -1,0 +1,378 @@
+Sikasso-IOMMU test plan
+=======================
+
+The top-level tests drive ``sk_iommu`` through the root-complex model, the
+memory model and the APB driver, and check every response, memory access,
+event record and register against the reference model, which is written from
+the interface specification alone. Each test is named as it is listed in
+``dv/top/tests.txt`` and runs from a fixed seed. Tests build their table
+images with the table tasks, and the memory model gives 50 to 300 cycles of
+latency, back-pressure and SLVERR on chosen addresses. Unless a test says
+otherwise, the root complex releases each successful DMA 1 to 300 cycles
+after its response and keeps the two link orders of the specification.
+
+Invariants
+----------
+
+Three invariants are checked in every test by the scoreboard, not by a test
+of their own:
+
+.. list-table::
+   :header-rows: 1
+
+   * - invariant
+     - check
+   * - Every request gets exactly one response, in stream order.
+     - Each tag is matched to one outstanding request, no response comes for
+       a tag that is not outstanding, and responses in each RID's posted and
+       non-posted streams come in request order. At the end of the test no
+       request is outstanding.
+   * - After a completion wait finishes, no response uses a mapping
+       invalidated before it, and no walk that overlapped an invalidation
+       fills the TLB.
+     - The scoreboard keeps the old and new mapping of every invalidated
+       range. It accepts either until the completion wait's store or
+       ``CW_STATUS`` update, requires that every DMA response with the old
+       mapping was released before the store's AW handshake, and accepts
+       only the new mapping for requests accepted afterwards.
+   * - Every walk ends within 48 table reads plus its context reads.
+     - The AXI monitor counts reads per walker ID between a walk's first read
+       and its delivery, and context reads per request.
+
+Translation
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``ref_selftest``
+     - Hand-worked tables for the reference model alone, including a level
+       skip, a leaf at level 5 and a nested walk.
+     - The model's answers against the worked values.
+   * - ``smoke_pass_through``
+     - Pass-through and blocked devices, reads and writes, with and without
+       device permissions, high address bits set.
+     - Address, permissions, BLOCKED and HIGH_BITS faults.
+   * - ``smoke_s2_walk``
+     - One stage-2 device with a hand-checked walk, then random pages.
+     - Translation, one walk per page, hits afterwards.
+   * - ``random_s2``, ``random_s1``, ``random_nested``
+     - Random tables of every depth from fixed seeds, one to four RIDs per
+       domain, PASIDs, page sizes of 4 KiB to 512 GiB, devices that fault at
+       once, random request kinds and lengths.
+     - Every response and event against the model.
+   * - ``level_skip_early_exit``
+     - Directed walks with skipped levels, skipped bits set, leaves at every
+       level, misaligned leaf addresses and high address bits.
+     - SKIPPED_BITS, LEAF_LEVEL, RESERVED and HIGH_BITS, with and without
+       the stage-2 flag.
+   * - ``pde_next_level_not_lower``
+     - PDEs whose NL equals or exceeds their level, NL = 7, table loops,
+       and the longest nested walk (depth 6 at both stages).
+     - NEXT_LEVEL faults, no hang, at most 48 table reads.
+   * - ``nested_table_rules``
+     - Nested walks where stage 2 maps a stage-1 table without read
+       permission, faults in a table pointer's translation, and stage sizes
+       that differ.
+     - TABLE_NOT_READABLE with the stage-2 flag, smaller page size, AND of
+       permissions.
+   * - ``pasid_zero_without_pasid``
+     - Stage-1 and nested devices sending DMA without a PASID and with PASID
+       0, then an invalidation of PASID 0.
+     - PASID-table entry 0 is used, both share TLB entries and walks, and
+       the invalidation clears them.
+   * - ``device_entry_checks``
+     - Device entries not valid, with each reserved bit, modes 5 to 7, bad
+       depths and PT_SIZE in every mode, RIDs at and above ``DT_SIZE``,
+       device-table and PASID-table read errors.
+     - Invalid device entry and hardware-error events and reasons, no read
+       for an out-of-range RID.
+   * - ``request_checks_cached_and_fetched``
+     - Every request check, and pairs of failing checks, with the device
+       entry cached and not cached.
+     - Reason and priority of each check, no PASID or table read after a
+       failed check.
+   * - ``translated_without_ats``
+     - Translated and ATS requests from a device without ATS, cached and not
+       cached, and from a device with ATS.
+     - TRANSLATED_NO_ATS and ATS_NO_ATS aborts, translated success with the
+       device permission check.
+   * - ``translation_disable``
+     - ``CTRL.TE`` cleared and set under traffic.
+     - Aborts without events after the write, normal answers before it.
+   * - ``shared_domain_permissions``
+     - Two RIDs of one domain, read-only and read-write, in both orders,
+       hitting and joining one walk.
+     - Each request is checked against its own device entry.
+   * - ``joined_read_write_read_only``
+     - A read and a write joined on one read-only page, and an ATS request
+       joined to a write that faults its access check.
+     - Success for the read, ACCESS abort for the write, an ATS answer with
+       read permission.
+   * - ``ats_answers``
+     - ATS requests on pages of every size, on faulting walks, on pages
+       without permission, in pass-through and blocked modes, before and
+       after the page is cached.
+     - Page base and size (true or 2 MiB for large pages), the no-access
+       answer with and without an event.
+   * - ``axi_error_table_read``
+     - SLVERR on a table read shared by three coalesced walks, and on device
+       and PASID entry reads.
+     - Every joined request aborted with its own page-table hardware error,
+       no hang, later requests walk again.
+   * - ``fault_containment``
+     - A RID whose every walk faults with eight or more misses waiting, at
+       several thresholds and with threshold 0, then invalidate device entry.
+     - Never contained before the condition, CONTAINED faults, hits still
+       served, joined RIDs of other requesters translated, ``CONTAIN_LAST``,
+       containment ended by the invalidation.
+
+Ordering and performance
+------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``stream_order_random``
+     - Random reads, writes and ATS requests of 64 RIDs with hits, misses,
+       faults and fetch misses mixed, ``m_rsp_ready`` random.
+     - Stream order within each RID, hits passing misses of other streams.
+   * - ``hit_latency``
+     - Single requests on an idle block after warming the micro-TLB, and
+       after 32 fills of other pages.
+     - Response in cycle 4 for a micro-TLB hit and cycle 6 for an IOTLB hit,
+       against limits of 4 and 7.
+   * - ``throughput_all_hit``
+     - 64 RIDs of all-hit traffic, response port always ready, releases 1 to
+       300 cycles late, and a run with 65 RIDs.
+     - At least 0.95 responses per cycle over 10,000 cycles, loaded latency
+       reported, device-cache misses reported.
+   * - ``throughput_shared_iova``
+     - 64 domains that use the same I/O virtual addresses.
+     - At least 0.95 responses per cycle once warm.
+   * - ``fault_isolation``
+     - 64 RIDs of all-hit traffic and one RID whose every request faults,
+       with one-read faults, two-read nested faults and 48-read hostile
+       tables, event ring full, 300-cycle memory.
+     - The other RIDs keep at least 90% of their throughput without the
+       faulting RID, and containment survives device-cache replacement.
+   * - ``walker_starvation``
+     - A steady stream of misses to distinct pages with every walker busy.
+     - Bound on the wait of the oldest miss, free walkers go oldest first.
+   * - ``join_at_delivery``
+     - Misses to a page at every cycle offset from 3 cycles before to 8
+       cycles after its walk delivers.
+     - Every miss answered with the right page, no second walk while the
+       walker keeps its key.
+   * - ``backpressure_all_ports``
+     - Random traffic with back-pressure on ``m_rsp``, ``m_atsi`` and every
+       AXI channel, late and lost ATS completions.
+     - All checks of the random tests, no lost or doubled response.
+
+Invalidation
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``invalidate_during_walk``
+     - An invalidate-pages command timed to land between a walk's last read
+       and its fill, at each cycle offset, then a completion wait.
+     - The walk's requests get the old mapping, nothing is filled, requests
+       after the completion wait walk the new tables.
+   * - ``invalidate_pages_scope``
+     - Stage-1 invalidations for one PASID and for all, stage-2
+       invalidations of stage-2-only and nested domains, ranges from 4 KiB to
+       all addresses.
+     - Entries inside the scope are gone, with the model's conservative
+       allowance for entries outside it.
+   * - ``invalidate_device_entry``
+     - Device-entry changes of permissions, mode, roots and PASID tables,
+       with fetches in flight.
+     - New entry used after the completion wait, PASID contexts cleared.
+   * - ``stage2_invalidate_pasid_context``
+     - A nested PASID whose stage-1 root table is moved by the host, followed
+       by a stage-2 invalidate-pages and a completion wait.
+     - The next walk reads the root at its new place.
+   * - ``splinter_invalidate``
+     - A 1 GiB leaf used at two 2 MiB offsets, replaced by smaller pages with
+       one 4 KiB page changed and invalidated, then requests to both offsets
+       and ATS requests.
+     - No response uses the old page, no ATS answer reports 1 GiB from a
+       splinter.
+   * - ``waiting_miss_invalidate``
+     - A miss that waits for a walker while a device-entry change, its
+       invalidations and a completion wait all complete.
+     - The waiting request re-reads its entry, nothing from the old root is
+       cached, later requests use the new root.
+   * - ``completion_wait_release_order``
+     - A write answered in the old epoch and held by ``m_rsp_ready`` across
+       a completion wait, then released late.
+     - The store's AW handshake comes after the release.
+   * - ``ats_write_before_completion``
+     - A translated write that the device sends before it completes an ATS
+       invalidation, released late, with a completion wait after the
+       invalidation.
+     - The store's AW handshake comes after the release.
+   * - ``invalidate_random_race``
+     - Random table changes with invalidations and completion waits under
+       random traffic.
+     - The second invariant on every completion wait.
+
+Commands
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``cmd_ring_wrap``
+     - Command rings of several sizes wrapping many times, with traffic.
+     - Bursts never cross 64 bytes or the tail, head and ``CW_STATUS``.
+   * - ``illegal_command_halt``
+     - Each illegal opcode, reserved bit and bad range, fetch errors at each
+       beat of a burst, a completion-wait store error, then restarts.
+     - Event type, reason and offset, head left at the command, halt
+       interrupt, restart.
+   * - ``ats_invalidation_timeout``
+     - A device that completes after the timeout, one that never completes,
+       unmatched completions, and ITags wrapping with quarantined entries.
+     - Timeout events, quarantine and its end, no newer invalidation
+       completed by a late completion.
+   * - ``ats_completion_timeout_race``
+     - Completions at ``ATS_TIMEOUT`` - 1 to ``ATS_TIMEOUT`` + 3 cycles.
+     - Exactly one of completion or timeout, and the outcome outside the
+       window.
+   * - ``ats_reset_outstanding``
+     - A reset with ATS invalidations outstanding, late completions after it.
+     - Late completions dropped, the first invalidation after reset waits one
+       timeout period.
+   * - ``register_access``
+     - Every register read and written with every strobe pattern, unmapped
+       and misaligned accesses, writes to ring registers while enabled.
+     - Reset values, access types, side effects, PSLVERR.
+
+Events and interrupts
+---------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``event_ring_wrap_overflow``
+     - Fault bursts that wrap the event ring and then fill it, with a
+       completion-wait interrupt due while it is full.
+     - Records, tail, overflow, drop count, and the completion-wait
+       interrupt delivered while the ring is full.
+   * - ``event_merge``
+     - Repeated faults on one page, alternating keys, more than 255 repeats.
+     - Merged counts, saturation, first occurrence's fields kept.
+   * - ``event_write_error``
+     - SLVERR on an event write with records queued, then the error cleared.
+     - ``EVT_ERROR``, no tail movement, records rewritten in order.
+   * - ``msi_interrupts``
+     - Every cause with MSI on and off, causes set together, clears in the
+       same cycle as sets, ``MSI_EN`` cleared with MSIs pending.
+     - One MSI per rising cause, MSI after its record, ``irq`` level.
+
+Reset
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``reset_mid_traffic``
+     - Reset asserted with requests, walks, fetches, commands and event
+       writes in flight, a request held valid across it, and an APB access
+       and a release in the first cycle after it.
+     - Outputs low during reset, no response for earlier requests, held
+       request answered, register reset values, release dropped.
+
+Corner cases
+------------
+
+The five corner cases of the requirements are covered as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - corner case
+     - test
+   * - A PDE whose next level is not lower than its own.
+     - ``pde_next_level_not_lower``
+   * - An invalidation between a walk's last read and its fill.
+     - ``invalidate_during_walk``
+   * - A translated request from a device without ATS.
+     - ``translated_without_ats``
+   * - An event ring that is full when a completion-wait interrupt is due.
+     - ``event_ring_wrap_overflow``
+   * - An AXI error on a table read shared by three coalesced walks.
+     - ``axi_error_table_read``
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - hit when
+   * - ``cp_join_offset``
+     - A miss joins or takes the result of a walker at each offset from 3
+       cycles before to 8 cycles after delivery.
+   * - ``cp_stale_delivery``
+     - A stale walker delivers to slots and drops its fill.
+   * - ``cp_stale_replay``
+     - A replay from a stale fetch buffer starts a walker.
+   * - ``cp_waiting_slot_window``
+     - A slot waits for a walker through a whole invalidation window.
+   * - ``cp_splinter_fill``
+     - A micro-TLB fill from an IOTLB splinter of a 1 GiB or 512 GiB page.
+   * - ``cp_scan_throttle``
+     - A scan step waits a cycle because a request or replay waits.
+   * - ``cp_park_full_queue``
+     - A result parks because the response queue is full.
+   * - ``cp_walker_wait``
+     - A miss waits because every walker is busy, and one because its RID
+       holds four walkers.
+   * - ``cp_fetch_merge``
+     - A device-entry miss merges into a fetch in flight.
+   * - ``cp_no_fetch_buffer``
+     - A device-entry miss finds no free fetch buffer.
+   * - ``cp_containment``
+     - A RID is contained while another RID's slot is joined to its walk.
+   * - ``cp_check_reason``
+     - Each request-check reason, on a cached and on a fetched entry.
+   * - ``cp_fault_reason``
+     - Each page-fault reason, with and without the stage-2 flag.
+   * - ``cp_event_merge``
+     - An event merges, and one merges in the cycle the record is issued.
+   * - ``cp_event_drop``
+     - An event is dropped on a full queue and on a full ring.
+   * - ``cp_itag_skip``
+     - ITag allocation skips a quarantined ITag.
+   * - ``cp_ats_race``
+     - A completion arrives in the cycle its timeout expires.
+   * - ``cp_fence_release``
+     - A release arrives in the cycle a fence advances the epoch.
+   * - ``cp_epoch_full``
+     - A fence waits because the next epoch has not drained.
+   * - ``cp_reset_in_flight``
+     - Reset asserts with a walk, a fetch, a command and an event write in
+       flight.
