@@ -172,7 +172,8 @@ ATS invalidation, ``m_atsi``, and completion, ``s_atsc``
    * - ``m_atsi_pasid_valid``, ``m_atsi_pasid``
      - 1, 20
      - out
-     - PASID of the invalidation. ``m_atsi_pasid`` is 0 when not valid.
+     - PASID of the invalidation, copied from the command.
+       ``m_atsi_pasid`` has no meaning when ``m_atsi_pasid_valid`` is 0.
    * - ``m_atsi_addr``
      - 64
      - out
@@ -919,7 +920,8 @@ With STAGE2 set, ALL_PASID and PASID are ignored and may hold any value.
      - Device to invalidate.
    * - 51:32
      - PASID
-     - PASID when PASID_V is 1, else ignored.
+     - PASID when PASID_V is 1. With PASID_V 0 it is not checked and is
+       passed to ``m_atsi_pasid`` unchanged.
    * - 69:64
      - SIZE
      - As for invalidate pages.
@@ -1131,7 +1133,8 @@ Event record
      - 0
 
 RID, PASID, PASID_V and WRITE are 0 in events of types 6, 7 and 8, except
-that a timeout carries the RID, PASID and PASID_V of its invalidation.
+that a timeout carries the RID, PASID and PASID_V of its invalidation as
+they were presented on ``m_atsi``.
 
 .. list-table:: Reason codes
    :header-rows: 1
