@@ -64,16 +64,16 @@ module sk_cmd_fetch #(
   wire keep = beat && run && !drop_reg;
   wire pop = cmd_pop && (count_reg != {CNT_W{1'b0}});
 
-  // burst size: entries available, room in the buffer, and the next 64-byte
-  // boundary, which keeps a burst inside one 4 KiB page and inside the ring
+  // burst size: entries available up to the next 64-byte boundary, which keeps
+  // a burst inside one 4 KiB page and inside the ring. A burst waits until the
+  // buffer has room for all of it.
   wire [ENT_W-1:0] avail = (tail_entry - fetch_reg) & ent_mask;
   wire [BURST_W-1:0] avail_cap = (|avail[ENT_W-1:2]) ? BURST_MAX[BURST_W-1:0] : {1'b0, avail[1:0]};
   wire [BURST_W-1:0] to_boundary = BURST_MAX[BURST_W-1:0] - {1'b0, fetch_reg[1:0]};
   wire [CNT_W-1:0] room = DEPTH[CNT_W-1:0] - count_reg - reserve_reg;
-  wire [BURST_W-1:0] room_cap = (room >= BURST_MAX[CNT_W-1:0]) ? BURST_MAX[BURST_W-1:0] : room[BURST_W-1:0];
-  wire [BURST_W-1:0] span_a = (avail_cap < to_boundary) ? avail_cap : to_boundary;
-  wire [BURST_W-1:0] span = (span_a < room_cap) ? span_a : room_cap;
-  wire issue = run && !drop_reg && !ar_valid_reg && (span != {BURST_W{1'b0}});
+  wire [BURST_W-1:0] span = (avail_cap < to_boundary) ? avail_cap : to_boundary;
+  wire issue = run && !drop_reg && !ar_valid_reg && (span != {BURST_W{1'b0}}) &&
+      (room >= {1'b0, span});
 
   wire [`SK_PPN_W-1:0] page = cfg_cmd_base + {{(`SK_PPN_W - (ENT_W - PAGE_ENT_W)) {1'b0}}, fetch_reg[ENT_W-1:PAGE_ENT_W]};
   wire [`SK_AXI_ADDR_W-1:0] issue_addr = {page, fetch_reg[PAGE_ENT_W-1:0], {ENTRY_SHIFT{1'b0}}};

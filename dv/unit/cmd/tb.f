@@ -1,0 +1,5 @@
++incdir+rtl
+-f rtl/lib/lib.f
+-f rtl/cmd/cmd.f
+dv/sva/sk_cmd_sva.sv
+dv/unit/cmd/tb_cmd.sv
