@@ -170,88 +170,85 @@ module sk_csr_axi (
   wire evt_done = mb_valid_reg && (mb_id_reg >= `SK_AXI_ID_EVT_WR);
 
   // read arbitration
-  wire [RD_SRCS-1:0] rd_credit;
-  wire [RD_SRCS-1:0] rd_req;
-  wire [RD_SRCS-1:0] rd_grant;
-  wire [RD_SRCS-1:0] rd_take;
-  wire ar_space;
+  wire [RD_SRCS-1:0] rd_valid;
+  wire [RD_SRCS-1:0] rd_ready;
+  wire [RD_SRCS-1:0] rd_fire;
+  wire [RD_SRCS-1:0] rd_credit_next;
+  wire ar_space_next;
   wire ar_push;
   wire [AR_W-1:0] ar_in;
   wire [AR_W-1:0] ar_out;
 
-  assign rd_req[RD_PTW] = ptw_ar_valid && rd_credit[RD_PTW];
-  assign rd_req[RD_CTX] = ctx_ar_valid && rd_credit[RD_CTX];
-  assign rd_req[RD_CMD] = cmd_ar_valid && rd_credit[RD_CMD];
+  assign rd_valid[RD_PTW] = ptw_ar_valid;
+  assign rd_valid[RD_CTX] = ctx_ar_valid;
+  assign rd_valid[RD_CMD] = cmd_ar_valid;
 
-  sk_rr_arb #(
+  sk_csr_rr #(
       .N(RD_SRCS)
   ) u_rd_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (rd_req),
-      .advance(ar_space),
-      .grant  (rd_grant)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .valid      (rd_valid),
+      .credit_next(rd_credit_next),
+      .space_next (ar_space_next),
+      .ready      (rd_ready)
   );
 
-  assign rd_take = rd_grant & {RD_SRCS{ar_space}};
-  assign ar_push = |rd_take;
-  assign ptw_ar_ready = rd_take[RD_PTW];
-  assign ctx_ar_ready = rd_take[RD_CTX];
-  assign cmd_ar_ready = rd_take[RD_CMD];
+  assign rd_fire = rd_valid & rd_ready;
+  assign ar_push = |rd_fire;
+  assign ptw_ar_ready = rd_ready[RD_PTW];
+  assign ctx_ar_ready = rd_ready[RD_CTX];
+  assign cmd_ar_ready = rd_ready[RD_CMD];
 
-  assign ar_in = ({AR_W{rd_grant[RD_PTW]}} & {ptw_ar_id, ptw_ar_addr, ptw_ar_len})
-               | ({AR_W{rd_grant[RD_CTX]}} & {ctx_ar_id, ctx_ar_addr, ctx_ar_len})
-               | ({AR_W{rd_grant[RD_CMD]}} & {cmd_ar_id, cmd_ar_addr, cmd_ar_len});
+  assign ar_in = ({AR_W{rd_ready[RD_PTW]}} & {ptw_ar_id, ptw_ar_addr, ptw_ar_len})
+               | ({AR_W{rd_ready[RD_CTX]}} & {ctx_ar_id, ctx_ar_addr, ctx_ar_len})
+               | ({AR_W{rd_ready[RD_CMD]}} & {cmd_ar_id, cmd_ar_addr, cmd_ar_len});
 
   sk_csr_credit #(
       .CAP  (PTW_CAP),
       .CNT_W(4)
   ) u_ptw_credit (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .take (rd_take[RD_PTW]),
-      .give (ptw_done),
-      .avail(rd_credit[RD_PTW])
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .take      (rd_fire[RD_PTW]),
+      .give      (ptw_done),
+      .avail_next(rd_credit_next[RD_PTW])
   );
 
   sk_csr_credit #(
       .CAP  (CTX_CAP),
       .CNT_W(3)
   ) u_ctx_credit (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .take (rd_take[RD_CTX]),
-      .give (ctx_done),
-      .avail(rd_credit[RD_CTX])
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .take      (rd_fire[RD_CTX]),
+      .give      (ctx_done),
+      .avail_next(rd_credit_next[RD_CTX])
   );
 
   sk_csr_credit #(
       .CAP  (CMD_RD_CAP),
       .CNT_W(1)
   ) u_cmd_rd_credit (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .take (rd_take[RD_CMD]),
-      .give (cmd_rd_done),
-      .avail(rd_credit[RD_CMD])
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .take      (rd_fire[RD_CMD]),
+      .give      (cmd_rd_done),
+      .avail_next(rd_credit_next[RD_CMD])
   );
-
-  wire ar_ready_in;
 
   sk_csr_skid #(
       .WIDTH(AR_W)
   ) u_ar_skid (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(ar_push),
-      .s_ready(ar_ready_in),
-      .s_data (ar_in),
-      .m_valid(m_axi_arvalid),
-      .m_ready(m_axi_arready),
-      .m_data (ar_out)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_valid     (ar_push),
+      .s_ready_next(ar_space_next),
+      .s_data      (ar_in),
+      .m_valid     (m_axi_arvalid),
+      .m_ready     (m_axi_arready),
+      .m_data      (ar_out)
   );
-
-  assign ar_space = ar_ready_in && run_reg;
 
   wire [LEN_W-1:0] ar_len;
 
@@ -261,74 +258,75 @@ module sk_csr_axi (
   assign m_axi_arburst = BURST_INCR;
 
   // write arbitration
-  wire [WR_SRCS-1:0] wr_credit;
-  wire [WR_SRCS-1:0] wr_req;
-  wire [WR_SRCS-1:0] wr_grant;
-  wire [WR_SRCS-1:0] wr_take;
-  wire               wr_space;
+  wire [WR_SRCS-1:0] wr_valid;
+  wire [WR_SRCS-1:0] wr_ready;
+  wire [WR_SRCS-1:0] wr_fire;
+  wire [WR_SRCS-1:0] wr_credit_next;
+  wire               aw_space_next;
+  wire               w_space_next;
   wire               wr_push;
   wire [   AW_W-1:0] aw_in;
   wire [    W_W-1:0] w_in;
 
-  assign wr_req[WR_CMD] = cmd_aw_valid && wr_credit[WR_CMD];
-  assign wr_req[WR_EVT] = evt_aw_valid && wr_credit[WR_EVT];
+  assign wr_valid[WR_CMD] = cmd_aw_valid;
+  assign wr_valid[WR_EVT] = evt_aw_valid;
 
-  sk_rr_arb #(
+  sk_csr_rr #(
       .N(WR_SRCS)
   ) u_wr_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (wr_req),
-      .advance(wr_space),
-      .grant  (wr_grant)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .valid      (wr_valid),
+      .credit_next(wr_credit_next),
+      .space_next (aw_space_next && w_space_next),
+      .ready      (wr_ready)
   );
 
-  assign wr_take = wr_grant & {WR_SRCS{wr_space}};
-  assign wr_push = |wr_take;
-  assign cmd_aw_ready = wr_take[WR_CMD];
-  assign evt_aw_ready = wr_take[WR_EVT];
+  assign wr_fire = wr_valid & wr_ready;
+  assign wr_push = |wr_fire;
+  assign cmd_aw_ready = wr_ready[WR_CMD];
+  assign evt_aw_ready = wr_ready[WR_EVT];
 
-  assign aw_in = ({AW_W{wr_grant[WR_CMD]}} & {cmd_aw_id, cmd_aw_addr})
-               | ({AW_W{wr_grant[WR_EVT]}} & {evt_aw_id, evt_aw_addr});
-  assign w_in = ({W_W{wr_grant[WR_CMD]}} & {cmd_aw_data, cmd_aw_strb})
-              | ({W_W{wr_grant[WR_EVT]}} & {evt_aw_data, evt_aw_strb});
+  assign aw_in = ({AW_W{wr_ready[WR_CMD]}} & {cmd_aw_id, cmd_aw_addr})
+               | ({AW_W{wr_ready[WR_EVT]}} & {evt_aw_id, evt_aw_addr});
+  assign w_in = ({W_W{wr_ready[WR_CMD]}} & {cmd_aw_data, cmd_aw_strb})
+              | ({W_W{wr_ready[WR_EVT]}} & {evt_aw_data, evt_aw_strb});
 
   sk_csr_credit #(
       .CAP  (CMD_WR_CAP),
       .CNT_W(1)
   ) u_cmd_wr_credit (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .take (wr_take[WR_CMD]),
-      .give (cmd_wr_done),
-      .avail(wr_credit[WR_CMD])
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .take      (wr_fire[WR_CMD]),
+      .give      (cmd_wr_done),
+      .avail_next(wr_credit_next[WR_CMD])
   );
 
   sk_csr_credit #(
       .CAP  (EVT_CAP),
       .CNT_W(2)
   ) u_evt_credit (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .take (wr_take[WR_EVT]),
-      .give (evt_done),
-      .avail(wr_credit[WR_EVT])
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .take      (wr_fire[WR_EVT]),
+      .give      (evt_done),
+      .avail_next(wr_credit_next[WR_EVT])
   );
 
   // write address
-  wire aw_ready_in;
 
   sk_csr_skid #(
       .WIDTH(AW_W)
   ) u_aw_skid (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(wr_push),
-      .s_ready(aw_ready_in),
-      .s_data (aw_in),
-      .m_valid(m_axi_awvalid),
-      .m_ready(m_axi_awready),
-      .m_data ({m_axi_awid, m_axi_awaddr})
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_valid     (wr_push),
+      .s_ready_next(aw_space_next),
+      .s_data      (aw_in),
+      .m_valid     (m_axi_awvalid),
+      .m_ready     (m_axi_awready),
+      .m_data      ({m_axi_awid, m_axi_awaddr})
   );
 
   assign m_axi_awlen   = 8'd0;
@@ -337,15 +335,12 @@ module sk_csr_axi (
 
   // write data is offered only after its address has been accepted, and
   // m_axi_wvalid is the and of two flops
-  wire                w_ready_in;
   wire                w_out_valid;
   wire                w_fire = m_axi_wvalid && m_axi_wready;
   wire                aw_fire = m_axi_awvalid && m_axi_awready;
   reg  [WR_CNT_W-1:0] aw_ahead_reg;
   reg  [WR_CNT_W-1:0] aw_ahead_next;
   reg                 w_open_reg;
-
-  assign wr_space = aw_ready_in && w_ready_in && run_reg;
 
   always @(*) begin
     aw_ahead_next = aw_ahead_reg;
@@ -369,18 +364,17 @@ module sk_csr_axi (
   sk_csr_skid #(
       .WIDTH(W_W)
   ) u_w_skid (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(wr_push),
-      .s_ready(w_ready_in),
-      .s_data (w_in),
-      .m_valid(w_out_valid),
-      .m_ready(m_axi_wready && w_open_reg),
-      .m_data ({m_axi_wdata, m_axi_wstrb})
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_valid     (wr_push),
+      .s_ready_next(w_space_next),
+      .s_data      (w_in),
+      .m_valid     (w_out_valid),
+      .m_ready     (m_axi_wready && w_open_reg),
+      .m_data      ({m_axi_wdata, m_axi_wstrb})
   );
 
   assign m_axi_wvalid = w_out_valid && w_open_reg;
-
   assign m_axi_wlast  = 1'b1;
 
 endmodule

@@ -6,13 +6,12 @@ module sk_csr_credit #(
     input  wire rst_n,
     input  wire take,
     input  wire give,
-    output wire avail
+    output wire avail_next
 );
 
   localparam [CNT_W-1:0] FULL = CAP;
 
   reg [CNT_W-1:0] count_reg;
-  reg             avail_reg;
   reg [CNT_W-1:0] count_next;
 
   always @(*) begin
@@ -24,15 +23,13 @@ module sk_csr_credit #(
     end
   end
 
-  assign avail = avail_reg;
+  assign avail_next = (count_next != FULL);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       count_reg <= {CNT_W{1'b0}};
-      avail_reg <= 1'b1;
     end else begin
       count_reg <= count_next;
-      avail_reg <= (count_next != FULL);
     end
   end
 

@@ -83,6 +83,7 @@ module sk_csr_regs (
   reg                        ready_reg;
   reg [          DATA_W-1:0] rdata_reg;
   reg                        slverr_reg;
+  reg [  `SK_APB_ADDR_W-1:0] addr_reg;
 
   reg [          CTRL_W-1:0] ctrl_reg;
   reg [       `SK_IRQ_W-1:0] irq_en_reg;
@@ -158,7 +159,7 @@ module sk_csr_regs (
     endcase
   end
 
-  // write strobes merge the new bytes into the read view
+  // write strobes merge the new bytes into the view latched at setup
   wire [DATA_W-1:0] strb_mask;
   wire [DATA_W-1:0] write_data;
 
@@ -169,7 +170,7 @@ module sk_csr_regs (
     end
   endgenerate
 
-  assign write_data = (read_data & ~strb_mask) | (s_apb_pwdata & strb_mask);
+  assign write_data = (rdata_reg & ~strb_mask) | (s_apb_pwdata & strb_mask);
 
   // ring sizes outside the supported range are stored clamped
   function [`SK_RING_LOG_W-1:0] clamp_log;
@@ -188,9 +189,10 @@ module sk_csr_regs (
   wire [DT_SIZE_W-1:0] dt_size_write = (write_data[DT_SIZE_W-1:0] > DT_SIZE_MAX) ?
       DT_SIZE_MAX : write_data[DT_SIZE_W-1:0];
 
-  // transfer phases
-  wire setup = s_apb_psel && !s_apb_penable;
-  wire write_access = s_apb_psel && s_apb_penable && s_apb_pwrite && ready_reg && read_hit;
+  // the decode and the read view are latched every cycle, so in the access phase
+  // they hold what the setup phase addressed and the register mux stays off the
+  // write path
+  wire write_access = s_apb_psel && s_apb_penable && s_apb_pwrite && ready_reg && !slverr_reg;
   wire cmd_idle = !ctrl_reg[`SK_CTRL_CMD_EN];
   wire evt_idle = !ctrl_reg[`SK_CTRL_EVT_EN];
 
@@ -199,14 +201,12 @@ module sk_csr_regs (
       ready_reg  <= 1'b0;
       rdata_reg  <= {DATA_W{1'b0}};
       slverr_reg <= 1'b0;
+      addr_reg   <= {`SK_APB_ADDR_W{1'b0}};
     end else begin
-      ready_reg <= 1'b1;
-      if (setup) begin
-        slverr_reg <= !read_hit;
-        if (!s_apb_pwrite) begin
-          rdata_reg <= read_data;
-        end
-      end
+      ready_reg  <= 1'b1;
+      slverr_reg <= !read_hit;
+      rdata_reg  <= read_data;
+      addr_reg   <= s_apb_paddr;
     end
   end
 
@@ -228,7 +228,7 @@ module sk_csr_regs (
       msi_addr_reg       <= {(`SK_PA_W - MSI_SHIFT) {1'b0}};
       msi_data_reg       <= 32'd0;
     end else if (write_access) begin
-      case (s_apb_paddr)
+      case (addr_reg)
         `SK_REG_CTRL: ctrl_reg <= write_data[CTRL_W-1:0];
         `SK_REG_IRQ_ENABLE: irq_en_reg <= write_data[`SK_IRQ_W-1:0];
         `SK_REG_DT_BASE_LO: dt_base_reg[BASE_LO_W-1:0] <= write_data[DATA_W-1:PAGE_SHIFT];
@@ -277,8 +277,8 @@ module sk_csr_regs (
   end
 
   // side-effect pulses, one cycle after the access phase
-  wire write_status = write_access && (s_apb_paddr == `SK_REG_STATUS);
-  wire write_irq_status = write_access && (s_apb_paddr == `SK_REG_IRQ_STATUS);
+  wire write_status = write_access && (addr_reg == `SK_REG_STATUS);
+  wire write_irq_status = write_access && (addr_reg == `SK_REG_IRQ_STATUS);
   wire [`SK_IRQ_W-1:0] ones_written = s_apb_pwdata[`SK_IRQ_W-1:0] & strb_mask[`SK_IRQ_W-1:0];
 
   always @(posedge clk) begin
@@ -293,17 +293,17 @@ module sk_csr_regs (
       drop_clr_reg    <= 1'b0;
       irq_clr_reg     <= {`SK_IRQ_W{1'b0}};
     end else begin
-      cmd_head_wr_reg <= write_access && (s_apb_paddr == `SK_REG_CMD_HEAD) && cmd_idle;
-      evt_tail_wr_reg <= write_access && (s_apb_paddr == `SK_REG_EVT_TAIL) && evt_idle;
+      cmd_head_wr_reg <= write_access && (addr_reg == `SK_REG_CMD_HEAD) && cmd_idle;
+      evt_tail_wr_reg <= write_access && (addr_reg == `SK_REG_EVT_TAIL) && evt_idle;
       halt_clr_reg    <= write_status && ones_written[`SK_STATUS_CMD_HALTED];
       ovf_clr_reg     <= write_status && ones_written[`SK_STATUS_EVT_OVERFLOW];
       err_clr_reg     <= write_status && ones_written[`SK_STATUS_EVT_ERROR];
-      drop_clr_reg    <= write_access && (s_apb_paddr == `SK_REG_DROP_COUNT);
+      drop_clr_reg    <= write_access && (addr_reg == `SK_REG_DROP_COUNT);
       irq_clr_reg     <= {`SK_IRQ_W{write_irq_status}} & ones_written[`SK_IRQ_W-1:0];
-      if (write_access && (s_apb_paddr == `SK_REG_CMD_HEAD) && cmd_idle) begin
+      if (write_access && (addr_reg == `SK_REG_CMD_HEAD) && cmd_idle) begin
         cmd_head_reg <= write_data[`SK_RING_OFF_W-1:OFF_SHIFT];
       end
-      if (write_access && (s_apb_paddr == `SK_REG_EVT_TAIL) && evt_idle) begin
+      if (write_access && (addr_reg == `SK_REG_EVT_TAIL) && evt_idle) begin
         evt_tail_reg <= write_data[`SK_RING_OFF_W-1:OFF_SHIFT];
       end
     end

@@ -4,7 +4,7 @@ module sk_csr_skid #(
     input  wire             clk,
     input  wire             rst_n,
     input  wire             s_valid,
-    output wire             s_ready,
+    output wire             s_ready_next,
     input  wire [WIDTH-1:0] s_data,
     output wire             m_valid,
     input  wire             m_ready,
@@ -16,14 +16,14 @@ module sk_csr_skid #(
   reg              hold_valid_reg;
   reg  [WIDTH-1:0] hold_data_reg;
 
-  // the output register drains the hold register before taking new input, so
-  // s_ready depends only on the hold register and no path runs from m_ready
+  // the output register drains the hold register before taking new input;
+  // s_valid may be high only while s_ready_next of the cycle before was high
   wire             out_free = !out_valid_reg || m_ready;
   wire             push = s_valid && !hold_valid_reg;
 
-  assign s_ready = !hold_valid_reg;
-  assign m_valid = out_valid_reg;
-  assign m_data  = out_data_reg;
+  assign s_ready_next = out_free || !(hold_valid_reg || push);
+  assign m_valid      = out_valid_reg;
+  assign m_data       = out_data_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -781,6 +781,7 @@ module tb_csr;
   int lat_min = 1;
   int lat_max = 8;
   int err_rate = 10;
+  int resp_gap = 25;
 
   typedef struct {
     int beats;
@@ -841,7 +842,7 @@ module tb_csr;
         for (int i = 0; i < Ids; i++) begin
           if (rd_pend[i].size() != 0 && rd_pend[i][0].ready_at <= cycle) ready_ids.push_back(i);
         end
-        if (ready_ids.size() != 0 && $urandom_range(0, 3) != 0) begin
+        if (ready_ids.size() != 0 && $urandom_range(1, 100) > resp_gap) begin
           pick = ready_ids[$urandom_range(0, ready_ids.size()-1)];
           rvalid = 1'b1;
           rid = 4'(pick);
@@ -862,7 +863,7 @@ module tb_csr;
             end
           end
         end
-        if (pick >= 0 && $urandom_range(0, 3) != 0) begin
+        if (pick >= 0 && $urandom_range(1, 100) > resp_gap) begin
           bvalid = 1'b1;
           bid = b_pend[pick].id;
           bresp = random_resp();
@@ -876,27 +877,19 @@ module tb_csr;
   // no request with credit waits long, whatever the memory does
   localparam int StarveLimit = 4000;
 
-  int rd_last = ReadSources - 1;
-  int wr_last = SrcEvt;
-  longint rd_waiting_since[Sources];
+  longint waiting_since[Sources];
+  int passed_over[Sources];
 
   function automatic bit eligible(input int s);
     return src_valid[s] && (src_out[s] < src_cap[s]);
-  endfunction
-
-  // the next eligible source after the last granted one, in ring order
-  function automatic int rr_pick(input int first, input int count, input int last);
-    for (int k = 1; k <= count; k++) begin
-      int s = first + (last - first + k) % count;
-      if (eligible(s)) return s;
-    end
-    return -1;
   endfunction
 
   task automatic monitor_reset();
     for (int s = 0; s < Sources; s++) begin
       issued_q[s].delete();
       src_out[s] = 0;
+      passed_over[s] = 0;
+      waiting_since[s] = -1;
     end
     for (int i = 0; i < Ids; i++) rd_pend[i].delete();
     b_pend.delete();
@@ -904,8 +897,6 @@ module tb_csr;
     w_expect_q.delete();
     mr_expect_q.delete();
     mb_expect_q.delete();
-    rd_last = ReadSources - 1;
-    wr_last = SrcEvt;
   endtask
 
   task automatic take_grant(input int s);
@@ -925,7 +916,8 @@ module tb_csr;
 
   always @(posedge clk) begin
     int granted;
-    int want;
+    int read_granted;
+    int write_granted;
     int s;
     req_t r;
     beat_t bt;
@@ -946,48 +938,46 @@ module tb_csr;
     end else begin
       rst_seen <= 1'b0;
 
-      // read grants against the round-robin model
-      granted = -1;
+      // grants: one a cycle in each group, only to a source with credit
+      read_granted = -1;
       for (s = 0; s < ReadSources; s++) begin
         if (src_valid[s] && src_ready[s]) begin
-          if (granted >= 0) fail("two read sources granted in one cycle");
-          granted = s;
+          if (read_granted >= 0) fail("two read sources granted in one cycle");
+          read_granted = s;
         end
       end
-      if (granted >= 0) begin
-        want = rr_pick(0, ReadSources, rd_last);
-        checks++;
-        if (!eligible(granted)) fail($sformatf("read source %0d granted without credit", granted));
-        else if (granted != want)
-          fail($sformatf("read grant to %0d, model picks %0d", granted, want));
-        rd_last = granted;
-        take_grant(granted);
-      end
-
-      // write grants
-      granted = -1;
+      write_granted = -1;
       for (s = SrcCmdWr; s <= SrcEvt; s++) begin
         if (src_valid[s] && src_ready[s]) begin
-          if (granted >= 0) fail("two write sources granted in one cycle");
-          granted = s;
+          if (write_granted >= 0) fail("two write sources granted in one cycle");
+          write_granted = s;
         end
       end
-      if (granted >= 0) begin
-        want = rr_pick(SrcCmdWr, 2, wr_last);
-        checks++;
-        if (!eligible(granted)) fail($sformatf("write source %0d granted without credit", granted));
-        else if (granted != want)
-          fail($sformatf("write grant to %0d, model picks %0d", granted, want));
-        wr_last = granted;
-        take_grant(granted);
+
+      // round robin: a source that waits with credit is passed over by at most
+      // every other source of its group once
+      for (s = 0; s < Sources; s++) begin
+        granted = (s < ReadSources) ? read_granted : write_granted;
+        if (granted == s || !eligible(s)) begin
+          passed_over[s]   = 0;
+          waiting_since[s] = -1;
+        end else begin
+          if (waiting_since[s] < 0) waiting_since[s] = cycle;
+          if (granted >= 0) begin
+            passed_over[s]++;
+            checks++;
+            if (passed_over[s] > ((s < ReadSources) ? ReadSources : Sources - ReadSources) - 1) begin
+              fail($sformatf("source %0d passed over %0d times", s, passed_over[s]));
+            end
+          end
+        end
       end
 
-      // a source with credit waits at most one round
-      for (s = 0; s < Sources; s++) begin
-        if (!eligible(s) || src_ready[s]) begin
-          rd_waiting_since[s] = -1;
-        end else if (rd_waiting_since[s] < 0) begin
-          rd_waiting_since[s] = cycle;
+      foreach (src_valid[i]) begin
+        if (i == read_granted || i == write_granted) begin
+          checks++;
+          if (!eligible(i)) fail($sformatf("source %0d granted without credit", i));
+          take_grant(i);
         end
       end
 
@@ -1097,9 +1087,9 @@ module tb_csr;
       end
 
       for (s = 0; s < Sources; s++) begin
-        if (rd_waiting_since[s] >= 0 && cycle - rd_waiting_since[s] > StarveLimit) begin
+        if (waiting_since[s] >= 0 && cycle - waiting_since[s] > StarveLimit) begin
           fail($sformatf("source %0d starved", s));
-          rd_waiting_since[s] = -1;
+          waiting_since[s] = -1;
         end
       end
     end
@@ -1157,7 +1147,8 @@ module tb_csr;
       src_max_out[s] = 0;
       src_grants[s] = 0;
       src_grants_seen[s] = 0;
-      rd_waiting_since[s] = -1;
+      waiting_since[s] = -1;
+      passed_over[s] = 0;
     end
     model_reset();
     rst_n = 1'b0;
@@ -1224,6 +1215,21 @@ module tb_csr;
     set_rates(100, 100, 100, 100, 100);
     run_traffic(3000);
     drain();
+
+    // one source alone streams a request every cycle
+    err_rate = 10;
+    resp_gap = 0;
+    begin
+      int granted_before;
+      granted_before = src_grants[SrcPtw];
+      set_rates(100, 0, 0, 0, 0);
+      run_traffic(1000);
+      $display("tb_csr: walker alone, %0d requests in 1000 cycles",
+               src_grants[SrcPtw] - granted_before);
+      expect_eq("walker requests in 1000 cycles at least 950",
+                (src_grants[SrcPtw] - granted_before) >= 950, 1'b1);
+      drain();
+    end
     traffic_on = 1'b0;
 
     repeat (10) @(negedge clk);
