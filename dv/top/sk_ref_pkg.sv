@@ -34,8 +34,6 @@ package sk_ref_pkg;
     int size_alt;
     bit read_ok;
     bit write_ok;
-    bit check_addr;
-    bit check_perm;
     bit event_valid;
     bit [3:0] event_type;
     bit [7:0] reason;
@@ -79,6 +77,12 @@ package sk_ref_pkg;
     bit [127:0] line;
     line = read_line(address);
     return address[3] ? line[127:64] : line[63:0];
+  endfunction
+
+  function automatic bit [31:0] read32(bit [51:0] address);
+    bit [127:0] line;
+    line = read_line(address);
+    return line[address[3:2]*32+:32];
   endfunction
 
   function automatic void write64(bit [51:0] address, bit [63:0] data);
@@ -282,9 +286,21 @@ package sk_ref_pkg;
     pred_t p;
     p = '{default: 0};
     p.abort = 1'b1;
+    p.size = 12;
+    p.size_alt = 12;
     p.event_valid = (kind != 0);
     p.event_type = kind;
     p.reason = reason;
+    p.table_reads = table_lines.size();
+    p.context_reads = context_lines.size();
+    return p;
+  endfunction
+
+  // status 0, address 0, size 12, no permission
+  function automatic pred_t pred_no_access(bit [7:0] fault_reason);
+    pred_t p;
+    p = pred_abort(fault_reason != 0 ? `SK_EVT_IO_PAGE_FAULT : 4'd0, fault_reason);
+    p.abort = 1'b0;
     return p;
   endfunction
 
@@ -292,7 +308,14 @@ package sk_ref_pkg;
     return depth >= 1 && depth <= 6;
   endfunction
 
-  // expected response and event of one request
+  function automatic bit dte_illegal(dte_t d);
+    if (d.reserved || d.mode > `SK_MODE_NESTED) return 1'b1;
+    if ((d.mode == `SK_MODE_S2 || d.mode == `SK_MODE_NESTED) && !depth_ok(d.s2_depth)) return 1'b1;
+    if ((d.mode == `SK_MODE_S1 || d.mode == `SK_MODE_NESTED) && d.pt_size > 20) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // expected response and event of one request, steps in the order of checks
   function automatic pred_t predict(bit [15:0] rid, bit pasid_valid, bit [19:0] pasid,
                                     bit [63:0] va, int len, bit write, int kind);
     pred_t p;
@@ -300,12 +323,12 @@ package sk_ref_pkg;
     bit [51:0] dte_address;
     bit [7:0] check;
     walk_t t;
-    bit ok;
+    bit ats;
 
     table_lines.delete();
     context_lines.delete();
     walk_entries.delete();
-    p = '{default: 0};
+    ats = (kind == `SK_KIND_ATS);
 
     if (!translate_enable) return pred_abort(4'd0, 8'h00);
     if (rid >= dt_size) return pred_abort(`SK_EVT_INVALID_DEVICE_ENTRY, `SK_IDE_RID_RANGE);
@@ -316,19 +339,29 @@ package sk_ref_pkg;
       return pred_abort(`SK_EVT_DEV_TABLE_HW_ERROR, `SK_HW_SLVERR);
     d = decode_dte({read_line(dte_address + 16), read_line(dte_address)});
     if (!d.valid) return pred_abort(`SK_EVT_INVALID_DEVICE_ENTRY, `SK_IDE_NOT_VALID);
-    if (d.reserved || d.mode > `SK_MODE_NESTED || d.pt_size > 20 ||
-        ((d.mode == `SK_MODE_S2 || d.mode == `SK_MODE_NESTED) && !depth_ok(d.s2_depth)))
-      return pred_abort(`SK_EVT_INVALID_DEVICE_ENTRY, `SK_IDE_RESERVED);
+    if (dte_illegal(d)) return pred_abort(`SK_EVT_INVALID_DEVICE_ENTRY, `SK_IDE_RESERVED);
 
     check = request_check(d, pasid_valid, pasid, va, len, kind);
     if (check != 0) return pred_abort(`SK_EVT_INVALID_DEVICE_REQUEST, check);
 
-    if (d.mode == `SK_MODE_BLOCKED) return pred_abort(`SK_EVT_IO_PAGE_FAULT, `SK_PF_BLOCKED);
+    if (d.mode == `SK_MODE_BLOCKED)
+      return ats ? pred_no_access(`SK_PF_BLOCKED) : pred_abort(`SK_EVT_IO_PAGE_FAULT, `SK_PF_BLOCKED);
 
-    if (kind == `SK_KIND_TRANSLATED || d.mode == `SK_MODE_PASS) begin
-      if (kind != `SK_KIND_TRANSLATED && va[63:52] != 0)
-        return pred_abort(`SK_EVT_IO_PAGE_FAULT, `SK_PF_HIGH_BITS);
-      t = '{default: 0};
+    // translated requests use the device permissions alone
+    if (kind == `SK_KIND_TRANSLATED) begin
+      if (va[63:52] != 0) return pred_abort(`SK_EVT_IO_PAGE_FAULT, `SK_PF_HIGH_BITS);
+      if (!(write ? d.w : d.r)) return pred_abort(`SK_EVT_IO_PAGE_FAULT, `SK_PF_ACCESS);
+      p = pred_abort(4'd0, 8'h00);
+      p.abort = 1'b0;
+      p.addr = va[51:0];
+      p.read_ok = d.r;
+      p.write_ok = d.w;
+      return p;
+    end
+
+    t = '{default: 0};
+    if (d.mode == `SK_MODE_PASS) begin
+      if (va[63:52] != 0) t = walk_fault(`SK_PF_HIGH_BITS, 1'b0);
       t.pa = va[51:0];
       t.size = 12;
       t.r = 1'b1;
@@ -357,55 +390,27 @@ package sk_ref_pkg;
                         d.s2_root, d.s2_depth);
     end
 
-    p.table_reads = table_lines.size();
-    p.context_reads = context_lines.size();
-    if (t.hw_error) begin
-      p = pred_abort(`SK_EVT_PAGE_TABLE_HW_ERROR, t.reason);
-      p.table_reads = table_lines.size();
-      p.context_reads = context_lines.size();
-      return p;
-    end
+    if (t.hw_error) return pred_abort(`SK_EVT_PAGE_TABLE_HW_ERROR, t.reason);
 
-    // ats answers: page base, no-access answer on a walk fault
-    if (kind == `SK_KIND_ATS) begin
-      p.check_addr = !t.fault;
-      p.check_perm = 1'b1;
-      p.read_ok = !t.fault && t.r && d.r;
-      p.write_ok = !t.fault && t.w && d.w;
-      p.check_addr = p.check_addr && (p.read_ok || p.write_ok);
-      p.size = t.size;
-      p.size_alt = (t.size >= 30) ? 21 : t.size;
-      p.addr = t.pa & ~((52'h1 << t.size) - 1);
-      if (t.fault) begin
-        p.event_valid = 1'b1;
-        p.event_type = `SK_EVT_IO_PAGE_FAULT;
-        p.reason = t.reason;
-      end
-      return p;
-    end
+    if (t.fault)
+      return ats ? pred_no_access(t.reason) : pred_abort(`SK_EVT_IO_PAGE_FAULT, t.reason);
 
-    if (t.fault) begin
-      p = pred_abort(`SK_EVT_IO_PAGE_FAULT, t.reason);
-      p.table_reads = table_lines.size();
-      p.context_reads = context_lines.size();
-      return p;
-    end
-
-    ok = write ? (t.w && d.w) : (t.r && d.r);
-    if (!ok) begin
-      p = pred_abort(`SK_EVT_IO_PAGE_FAULT, `SK_PF_ACCESS);
-      p.table_reads = table_lines.size();
-      p.context_reads = context_lines.size();
-      return p;
-    end
-
-    p.addr = t.pa;
-    p.size = 12;
-    p.size_alt = 12;
-    p.check_addr = 1'b1;
-    p.check_perm = 1'b1;
+    p = pred_abort(4'd0, 8'h00);
+    p.abort = 1'b0;
     p.read_ok = t.r && d.r;
     p.write_ok = t.w && d.w;
+
+    // ats answer: page base, the no-access answer without an event when nothing is allowed
+    if (ats) begin
+      if (!p.read_ok && !p.write_ok) return pred_no_access(8'h00);
+      p.size = t.size;
+      p.size_alt = (t.size > 21) ? 21 : t.size;
+      p.addr = t.pa & ~((52'h1 << t.size) - 1);
+      return p;
+    end
+
+    if (!(write ? p.write_ok : p.read_ok)) return pred_abort(`SK_EVT_IO_PAGE_FAULT, `SK_PF_ACCESS);
+    p.addr = t.pa;
     return p;
   endfunction
 

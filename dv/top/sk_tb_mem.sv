@@ -64,16 +64,33 @@ module sk_tb_mem (
   endfunction
 
   // protocol checks on the master
+  int address_count;
+  int data_count;
+  bit out_of_reset;
+
   always @(posedge clk) begin
-    if (rst_n && arvalid && arready) begin
-      if (arlen > 3) fail($sformatf("axi read burst of %0d beats", arlen + 1));
-      if (arsize != 3'd4 || arburst != 2'b01) fail($sformatf("axi read size %0d burst %0d", arsize, arburst));
-      if (araddr[3:0] != 0) fail($sformatf("axi read address %h not beat aligned", araddr));
-      if ((araddr[11:0] + (arlen + 1) * 16) > 4096) fail($sformatf("axi read crosses 4 KiB at %h", araddr));
-    end
-    if (rst_n && awvalid && awready) begin
-      if (awlen > 3) fail($sformatf("axi write burst of %0d beats", awlen + 1));
-      if (awsize != 3'd4 || awburst != 2'b01) fail($sformatf("axi write size %0d burst %0d", awsize, awburst));
+    out_of_reset <= rst_n;
+    if (!rst_n) begin
+      address_count = 0;
+      data_count = 0;
+    end else begin
+      if (arvalid && arready) begin
+        if (arlen > 3) fail($sformatf("axi read burst of %0d beats", arlen + 1));
+        if (arsize != 3'd4 || arburst != 2'b01)
+          fail($sformatf("axi read size %0d burst %0d", arsize, arburst));
+        if (araddr[3:0] != 0) fail($sformatf("axi read address %h not beat aligned", araddr));
+        if (araddr[5:4] + arlen > 3) fail($sformatf("axi read at %h crosses 64 bytes", araddr));
+      end
+      if (wvalid && data_count >= address_count)
+        fail("axi write data presented before its address was accepted");
+      if (awvalid && awready) begin
+        if (awlen != 0) fail($sformatf("axi write burst of %0d beats", awlen + 1));
+        if (awsize != 3'd4 || awburst != 2'b01)
+          fail($sformatf("axi write size %0d burst %0d", awsize, awburst));
+        address_count++;
+      end
+      if (wvalid && wready) data_count++;
+      if (out_of_reset && (!rready || !bready)) fail("axi rready or bready low outside reset");
     end
   end
 

@@ -109,7 +109,24 @@ module sk_tb_rc (
   longint last_response_cycle;
   bit serial_checks;
   bit check_enable = 1'b1;
-  bit [1:0] expected_stream_error;
+  bit expect_timeouts;
+  longint latency_sum;
+  int latency_count;
+  pred_t last_pred;
+
+  // drops queued requests but keeps the one on the port
+  function automatic void keep_presented();
+    while (pending.size() > (s_req_valid ? 1 : 0)) void'(pending.pop_back());
+  endfunction
+
+  function automatic string kind_text(int kind);
+    case (kind)
+      0: return "untranslated";
+      1: return "translated";
+      2: return "ats";
+      default: return "reserved";
+    endcase
+  endfunction
 
   function automatic bit posted(int kind, bit write);
     return write && kind != `SK_KIND_ATS;
@@ -217,30 +234,20 @@ module sk_tb_rc (
 
     if (check_enable) begin
       string what;
-      what = $sformatf("tag %0d rid %h pasid %0d/%h va %h len %0d write %0d kind %0d", tag,
-                       r.rid, r.pasid_valid, r.pasid, r.va, r.len, r.write, r.kind);
+      bit [51:0] alt;
+      bit size_ok;
+      what = $sformatf("tag %0d rid %h pasid %0d/%h va %h len %0d write %0d %s", tag, r.rid,
+                       r.pasid_valid, r.pasid, r.va, r.len, r.write, kind_text(r.kind));
+      alt = p.addr & ~((52'h1 << p.size_alt) - 1);
+      size_ok = (m_rsp_size == p.size && m_rsp_addr == p.addr) ||
+          (m_rsp_size == p.size_alt && m_rsp_addr == alt);
       if (m_rsp_status != p.abort)
-        fail($sformatf("%s: status %0d, expected %0d (event %0d reason %02h)", what, m_rsp_status,
-               p.abort, p.event_type, p.reason));
-      else if (!p.abort) begin
-        if (p.check_addr) begin
-          bit [51:0] alt;
-          alt = p.addr & ~((52'h1 << p.size_alt) - 1);
-          if (r.kind == `SK_KIND_ATS) begin
-            if (!((m_rsp_size == p.size && m_rsp_addr == p.addr) ||
-                  (m_rsp_size == p.size_alt && m_rsp_addr == alt)))
-              fail($sformatf("%s: ats answer %h size %0d, expected %h size %0d", what, m_rsp_addr,
-                     m_rsp_size, p.addr, p.size));
-          end else begin
-            if (m_rsp_addr != p.addr)
-              fail($sformatf("%s: address %h, expected %h", what, m_rsp_addr, p.addr));
-            if (m_rsp_size != 12) fail($sformatf("%s: size %0d on a dma response", what, m_rsp_size));
-          end
-        end
-        if (p.check_perm && (m_rsp_read_ok != p.read_ok || m_rsp_write_ok != p.write_ok))
-          fail($sformatf("%s: read_ok %0d write_ok %0d, expected %0d %0d", what, m_rsp_read_ok,
-                 m_rsp_write_ok, p.read_ok, p.write_ok));
-      end
+        fail($sformatf("%s: status %0d, expected %0d (event %0d reason %02h)", what,
+                       m_rsp_status, p.abort, p.event_type, p.reason));
+      else if (!size_ok || m_rsp_read_ok != p.read_ok || m_rsp_write_ok != p.write_ok)
+        fail($sformatf("%s: address %h size %0d r %0d w %0d, expected %h size %0d r %0d w %0d",
+                       what, m_rsp_addr, m_rsp_size, m_rsp_read_ok, m_rsp_write_ok, p.addr,
+                       p.size, p.read_ok, p.write_ok));
     end
 
     if (p.event_valid) begin
@@ -259,6 +266,9 @@ module sk_tb_rc (
     if (serial_checks) check_walk_reads(tag);
     forget_lines(tag);
     last_latency = int'(r.first_valid - r.issue_cycle);
+    last_pred = p;
+    latency_sum += last_latency;
+    latency_count++;
     last_response_cycle = cycle;
     responded[tag] = 1'b1;
     responses++;
@@ -335,9 +345,20 @@ module sk_tb_rc (
       if (m_atsi_valid && m_atsi_ready) begin
         atsi_log.push_back('{m_atsi_rid, m_atsi_pasid_valid, m_atsi_pasid, m_atsi_addr,
                              int'(m_atsi_size), int'(m_atsi_itag), cycle});
-        if (!chance(atsc_never_percent))
+        if (!chance(atsc_never_percent)) begin
           completions.push_back('{m_atsi_rid, int'(m_atsi_itag),
                                   cycle + urange(atsc_delay_min, atsc_delay_max)});
+        end else if (expect_timeouts) begin
+          event_t e;
+          e = '{default: 0};
+          e.kind = `SK_EVT_IOTLB_INV_TIMEOUT;
+          e.rid = m_atsi_rid;
+          e.pasid = m_atsi_pasid;
+          e.pasid_valid = m_atsi_pasid_valid;
+          e.count = 1;
+          e.addr = m_atsi_addr;
+          expected_events.push_back(e);
+        end
       end
       m_atsi_ready <= !chance(atsi_stall_percent);
       if (s_atsc_valid && s_atsc_ready) s_atsc_valid <= 1'b0;

@@ -246,12 +246,3 @@ endtask
 task automatic write_device(bit [15:0] rid, dte_t d);
   write_dte(rid, d);
 endtask
-
-function automatic string kind_text(int kind);
-  case (kind)
-    0: return "untranslated";
-    1: return "translated";
-    2: return "ats";
-    default: return "reserved";
-  endcase
-endfunction

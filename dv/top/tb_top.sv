@@ -84,8 +84,13 @@ module tb_top;
   logic [`SK_APB_DATA_W-1:0] prdata;
   logic pslverr;
   logic irq;
+  logic reset_seen;
+  logic first_cycle;
 
-  initial clk = 1'b0;
+  initial begin
+    clk = 1'b0;
+    reset_seen = 1'b0;
+  end
   always #1.25 clk = ~clk;
 
   sk_iommu dut (
@@ -252,11 +257,16 @@ module tb_top;
       .pslverr(pslverr)
   );
 
-  // outputs stay quiet in reset
+  // outputs stay quiet in reset and in the first cycle after it
   always @(posedge clk) begin
-    if (!rst_n && (s_req_ready || m_rsp_valid || s_rel_ready || m_atsi_valid || s_atsc_ready ||
-                   arvalid || awvalid || wvalid))
-      fail("a ready or valid output is high in reset");
+    reset_seen <= reset_seen || !rst_n;
+    first_cycle <= !rst_n;
+    if (reset_seen && (!rst_n || first_cycle) &&
+        (s_req_ready || m_rsp_valid || s_rel_ready || m_atsi_valid || s_atsc_ready || arvalid ||
+         awvalid || wvalid || rready || bready || pready || irq))
+      fail("a ready or valid output or irq is high in reset or in the first cycle after it");
+    if (rst_n && !first_cycle && reset_seen && (!s_rel_ready || !s_atsc_ready || !pready))
+      fail("s_rel_ready, s_atsc_ready or pready low outside reset");
   end
 
   `include "sk_tb_tasks.svh"
