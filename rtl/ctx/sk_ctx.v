@@ -93,6 +93,7 @@ module sk_ctx (
   wire [`SK_PPN_W-1:0] rp_s2_root;
   wire [`SK_DEPTH_W-1:0] rp_s2_depth;
   wire [`SK_PPN_W-1:0] rp_pt_ptr;
+  wire rp_stale;
   wire [`SK_CBUFS-1:0] buf_stale;
 
   // device-cache fill
@@ -201,7 +202,6 @@ module sk_ctx (
       .rst_n        (rst_n),
       .p1_op        (p1_op),
       .p1_cbuf_valid(p1_cbuf_valid),
-      .p1_cbuf      (p1_cbuf),
       .p1_rid       (p1_rid),
       .rp_status    (rp_status),
       .rp_reason    (rp_reason),
@@ -214,7 +214,7 @@ module sk_ctx (
       .rp_s2_root   (rp_s2_root),
       .rp_s2_depth  (rp_s2_depth),
       .rp_pt_ptr    (rp_pt_ptr),
-      .buf_stale    (buf_stale),
+      .rp_stale     (rp_stale),
       .c2_hit       (c2_hit),
       .c2_stale     (c2_stale),
       .c2_status    (c2_status),
@@ -273,6 +273,7 @@ module sk_ctx (
       .rp_s2_root   (rp_s2_root),
       .rp_s2_depth  (rp_s2_depth),
       .rp_pt_ptr    (rp_pt_ptr),
+      .rp_stale     (rp_stale),
       .buf_stale    (buf_stale),
       .fill_valid   (fill_valid),
       .fill_taken   (fill_taken),

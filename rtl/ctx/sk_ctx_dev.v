@@ -5,7 +5,6 @@ module sk_ctx_dev (
     input  wire                     rst_n,
     input  wire [     `SK_OP_W-1:0] p1_op,
     input  wire                     p1_cbuf_valid,
-    input  wire [   `SK_CBUF_W-1:0] p1_cbuf,
     input  wire [    `SK_RID_W-1:0] p1_rid,
     input  wire [     `SK_ST_W-1:0] rp_status,
     input  wire [ `SK_REASON_W-1:0] rp_reason,
@@ -18,7 +17,7 @@ module sk_ctx_dev (
     input  wire [    `SK_PPN_W-1:0] rp_s2_root,
     input  wire [  `SK_DEPTH_W-1:0] rp_s2_depth,
     input  wire [    `SK_PPN_W-1:0] rp_pt_ptr,
-    input  wire [    `SK_CBUFS-1:0] buf_stale,
+    input  wire                     rp_stale,
     output wire                     c2_hit,
     output wire                     c2_stale,
     output wire [     `SK_ST_W-1:0] c2_status,
@@ -73,7 +72,7 @@ module sk_ctx_dev (
   reg p2_hit_reg;
   reg p2_ram_read_reg;
   reg p2_from_buf_reg;
-  reg [`SK_CBUF_W-1:0] p2_buf_reg;
+  reg p2_stale_reg;
   reg [`SK_ST_W-1:0] p2_status_reg;
   reg [`SK_REASON_W-1:0] p2_reason_reg;
   reg [`SK_DOM_W-1:0] p2_domain_reg;
@@ -125,7 +124,7 @@ module sk_ctx_dev (
 
   // replay fields from the fetch buffer, zero unless this is a replay
   always @(posedge clk) begin
-    p2_buf_reg     <= p1_cbuf;
+    p2_stale_reg   <= replay && rp_stale;
     p2_status_reg  <= replay ? rp_status : `SK_ST_OK;
     p2_reason_reg  <= replay ? rp_reason : {`SK_REASON_W{1'b0}};
     p2_domain_reg  <= replay ? rp_domain : {`SK_DOM_W{1'b0}};
@@ -157,7 +156,7 @@ module sk_ctx_dev (
   end
 
   assign c2_hit    = p2_hit_reg;
-  assign c2_stale  = p2_from_buf_reg && buf_stale[p2_buf_reg];
+  assign c2_stale  = p2_stale_reg;
   assign c2_status = p2_status_reg;
   assign c2_reason = p2_reason_reg;
 

@@ -28,6 +28,7 @@ module sk_ctx_fetch (
     output wire [     `SK_PPN_W-1:0] rp_s2_root,
     output wire [   `SK_DEPTH_W-1:0] rp_s2_depth,
     output wire [     `SK_PPN_W-1:0] rp_pt_ptr,
+    output wire                      rp_stale,
     output wire [     `SK_CBUFS-1:0] buf_stale,
     output wire                      fill_valid,
     input  wire                      fill_taken,
@@ -372,6 +373,7 @@ module sk_ctx_fetch (
   assign rp_s2_root  = rp_ok ? root_reg[rp_buf] : {`SK_PPN_W{1'b0}};
   assign rp_s2_depth = rp_ok ? depth_reg[rp_buf] : {`SK_DEPTH_W{1'b0}};
   assign rp_pt_ptr   = rp_ok ? pt_ptr_reg[rp_buf] : {`SK_PPN_W{1'b0}};
+  assign rp_stale    = stale_reg[rp_buf] || inv_valid;
   assign buf_stale   = stale_reg;
 
   // read issue
