@@ -1,0 +1,134 @@
+`include "sk_defs.vh"
+`include "ptw/sk_ptw_defs.vh"
+
+module sk_ptw_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic wr_valid,
+    input logic wr_rsv_valid,
+    input logic wr_rsv_release,
+    input logic wa_valid,
+    input logic [`SK_WACK_W-1:0] wa_kind,
+    input logic [`SK_WALKER_W-1:0] wa_walker,
+    input logic ww_any,
+    input logic wf_valid,
+    input logic [`SK_WALKER_W-1:0] wf_walker,
+    input logic dl_valid,
+    input logic [`SK_WALKER_W-1:0] dl_walker,
+    input logic dl_rewait_others,
+    input logic [`SK_ST_W-1:0] dl_status,
+    input logic fl_valid,
+    input logic fl_ready,
+    input logic [`SK_WALKER_W-1:0] fl_walker,
+    input logic [`SK_VPN_W-1:0] fl_vpn,
+    input logic [`SK_PPN_W-1:0] fl_ppn,
+    input logic pc_req_valid,
+    input logic pc_req_ready,
+    input logic [`SK_WALKER_W-1:0] pc_req_walker,
+    input logic pc_upd_valid,
+    input logic inv_valid,
+    input logic inv_done,
+    input logic m_ar_valid,
+    input logic m_ar_ready,
+    input logic [`SK_AXI_ID_W-1:0] m_ar_id,
+    input logic [`SK_AXI_ADDR_W-1:0] m_ar_addr,
+    input logic [1:0] m_ar_len,
+    input logic [`SK_PTW_N-1:0] w_free,
+    input logic [`SK_PTW_N-1:0] w_rsv,
+    input logic [`SK_PTW_N-1:0] w_need_ar,
+    input logic [`SK_PTW_N-1:0] w_need_dl,
+    input logic [`SK_PTW_N-1:0] alloc_en,
+    input logic [`SK_PTW_N-1:0] reserve_en,
+    input logic [`SK_PTW_N*`SK_PTW_READS_W-1:0] w_reads
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // reset holds every valid low
+  a_reset_quiet :
+  assert property (disable iff (1'b0) !rst_n |=> !wa_valid && !wf_valid && !dl_valid && !fl_valid &&
+                   !pc_req_valid && !pc_upd_valid && !inv_done && !m_ar_valid);
+
+  // handshakes hold until taken
+  a_ar_hold :
+  assert property (m_ar_valid && !m_ar_ready |=> m_ar_valid && $stable(
+      m_ar_id
+  ) && $stable(
+      m_ar_addr
+  ));
+  a_ar_shape :
+  assert property (m_ar_valid |-> m_ar_len == 2'd0 && m_ar_addr[3:0] == 4'h0 &&
+                   m_ar_id < `SK_PTW_N);
+  a_pc_hold :
+  assert property (pc_req_valid && !pc_req_ready |=> pc_req_valid && $stable(pc_req_walker));
+  // a fill may be withdrawn only when an invalidation makes it stale
+  a_fl_hold :
+  assert property (fl_valid && !fl_ready && !inv_valid |=> fl_valid && $stable(
+      fl_walker
+  ) && $stable(
+      fl_vpn
+  ) && $stable(
+      fl_ppn
+  ));
+
+  // every walk request is answered exactly one cycle later
+  a_answer :
+  assert property (wr_valid |=> wa_valid);
+  a_no_answer :
+  assert property (!wr_valid |=> !wa_valid);
+  a_kind :
+  assert property (wa_valid |-> wa_kind <= `SK_WACK_CONTAINED);
+  a_release_alone :
+  assert property (!(wr_valid && wr_rsv_release));
+
+  // a join never meets the delivery of its walker
+  a_join_before_delivery :
+  assert property (wa_valid && wa_kind == `SK_WACK_JOIN && dl_valid |-> wa_walker != dl_walker);
+  a_rewait_fault :
+  assert property (dl_valid && dl_rewait_others |-> dl_status == `SK_ST_PAGE_FAULT);
+
+  // reservations
+  a_wf_waiting :
+  assert property (wf_valid |-> ww_any);
+  a_wf_free :
+  assert property (wf_valid |-> w_free[wf_walker]);
+  a_wf_spaced :
+  assert property (wf_valid |=> !wf_valid);
+  a_alloc_free :
+  assert property ((alloc_en & ~(w_free | w_rsv)) == '0);
+  a_alloc_reserve :
+  assert property ((alloc_en & reserve_en) == '0);
+
+  // invalidation
+  a_done_in_window :
+  assert property (inv_done |-> $past(inv_valid));
+  a_done_once :
+  assert property (inv_done |=> !inv_done);
+
+  // levels fall in each stage, so no walk passes 48 reads
+  genvar g;
+  generate
+    for (g = 0; g < `SK_PTW_N; g = g + 1) begin : g_walker
+      a_read_bound :
+      assert property (w_reads[g*`SK_PTW_READS_W+:`SK_PTW_READS_W] <= `SK_PTW_READS_MAX);
+      a_read_issue_bound :
+      assert property (w_need_ar[g] |-> w_reads[g*`SK_PTW_READS_W+:`SK_PTW_READS_W] < `SK_PTW_READS_MAX);
+    end
+  endgenerate
+
+  c_join :
+  cover property (wa_valid && wa_kind == `SK_WACK_JOIN);
+  c_result :
+  cover property (wa_valid && wa_kind == `SK_WACK_RESULT);
+  c_contained :
+  cover property (wa_valid && wa_kind == `SK_WACK_CONTAINED);
+  c_rewait :
+  cover property (dl_valid && dl_rewait_others);
+  c_reserve :
+  cover property (wf_valid);
+
+endmodule
+
+bind sk_ptw sk_ptw_sva u_sva (.*);

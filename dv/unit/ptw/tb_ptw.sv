@@ -1,0 +1,1157 @@
+`include "sk_defs.vh"
+
+module tb_ptw;
+  import tb_ptw_pkg::*;
+
+  localparam int SLOTS = 64;
+  localparam int WALKERS = 8;
+
+  // slot states
+  localparam int S_FREE = 0;
+  localparam int S_ASK = 1;
+  localparam int S_WALK = 2;
+  localparam int S_WAITQ = 3;
+  localparam int S_REPLAY = 4;
+
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+  logic rst_n = 1'b0;
+
+  logic wr_valid = 1'b0;
+  logic [`SK_SLOT_W-1:0] wr_slot = '0;
+  logic wr_rsv_valid = 1'b0;
+  logic [`SK_WALKER_W-1:0] wr_rsv_walker = '0;
+  logic wr_rsv_release = 1'b0;
+  logic [`SK_RID_W-1:0] wr_rid = '0;
+  logic [`SK_DOM_W-1:0] wr_domain = '0;
+  logic [`SK_MODE_W-1:0] wr_mode = '0;
+  logic [`SK_PASID_W-1:0] wr_pasid = '0;
+  logic [`SK_VPN_W-1:0] wr_vpn = '0;
+  logic [`SK_PPN_W-1:0] wr_s2_root = '0;
+  logic [`SK_DEPTH_W-1:0] wr_s2_depth = '0;
+  logic [`SK_PPN_W-1:0] wr_pt_ptr = '0;
+  logic wr_stale = 1'b0;
+  logic wa_valid;
+  logic [`SK_SLOT_W-1:0] wa_slot;
+  logic [`SK_WACK_W-1:0] wa_kind;
+  logic [`SK_WALKER_W-1:0] wa_walker;
+  logic [`SK_ST_W-1:0] wa_status;
+  logic [`SK_REASON_W-1:0] wa_reason;
+  logic [`SK_PPN_W-1:0] wa_ppn;
+  logic [`SK_SIZE_W-1:0] wa_size;
+  logic wa_r;
+  logic wa_w;
+  logic ww_any = 1'b0;
+  logic wf_valid;
+  logic [`SK_WALKER_W-1:0] wf_walker;
+  logic dl_valid;
+  logic [`SK_WALKER_W-1:0] dl_walker;
+  logic [`SK_ST_W-1:0] dl_status;
+  logic [`SK_REASON_W-1:0] dl_reason;
+  logic [`SK_PPN_W-1:0] dl_ppn;
+  logic [`SK_SIZE_W-1:0] dl_size;
+  logic dl_r;
+  logic dl_w;
+  logic dl_rewait_others;
+  logic [`SK_RID_W-1:0] dl_rid;
+  logic fl_valid;
+  logic fl_ready = 1'b0;
+  logic [`SK_WALKER_W-1:0] fl_walker;
+  logic [`SK_DOM_W-1:0] fl_domain;
+  logic [`SK_PASID_W-1:0] fl_pasid;
+  logic fl_s1;
+  logic fl_s2;
+  logic [`SK_VPN_W-1:0] fl_vpn;
+  logic [`SK_SIZE_W-1:0] fl_size;
+  logic [`SK_PPN_W-1:0] fl_ppn;
+  logic fl_r;
+  logic fl_w;
+  logic fp_valid = 1'b0;
+  logic [`SK_WALKER_W-1:0] fp_walker = '0;
+  logic pc_req_valid;
+  logic pc_req_ready = 1'b0;
+  logic [`SK_WALKER_W-1:0] pc_req_walker;
+  logic [`SK_RID_W-1:0] pc_req_rid;
+  logic [`SK_DOM_W-1:0] pc_req_domain;
+  logic [`SK_PASID_W-1:0] pc_req_pasid;
+  logic [`SK_PPN_W-1:0] pc_req_pt_ptr;
+  logic pc_rsp_valid = 1'b0;
+  logic [`SK_WALKER_W-1:0] pc_rsp_walker = '0;
+  logic [`SK_ST_W-1:0] pc_rsp_status = '0;
+  logic [`SK_REASON_W-1:0] pc_rsp_reason = '0;
+  logic [`SK_PPN_W-1:0] pc_rsp_root = '0;
+  logic [`SK_DEPTH_W-1:0] pc_rsp_depth = '0;
+  logic pc_rsp_root_spa_valid = 1'b0;
+  logic [`SK_PPN_W-1:0] pc_rsp_root_spa = '0;
+  logic pc_upd_valid;
+  logic [`SK_RID_W-1:0] pc_upd_rid;
+  logic [`SK_PASID_W-1:0] pc_upd_pasid;
+  logic [`SK_PPN_W-1:0] pc_upd_root_spa;
+  logic inv_valid = 1'b0;
+  logic [`SK_INV_W-1:0] inv_type = '0;
+  logic [`SK_RID_W-1:0] inv_rid = '0;
+  logic [`SK_DOM_W-1:0] inv_domain = '0;
+  logic inv_done;
+  logic m_ar_valid;
+  logic m_ar_ready;
+  logic [`SK_AXI_ID_W-1:0] m_ar_id;
+  logic [`SK_AXI_ADDR_W-1:0] m_ar_addr;
+  logic [1:0] m_ar_len;
+  logic mr_valid;
+  logic [`SK_AXI_ID_W-1:0] mr_id;
+  logic [`SK_AXI_DATA_W-1:0] mr_data;
+  logic [1:0] mr_resp;
+  logic mr_last;
+  logic [`SK_REASON_W-1:0] cfg_contain_thresh = 8'd0;
+  logic st_contain_valid;
+  logic [`SK_RID_W-1:0] st_contain_rid;
+
+  sk_ptw dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .wr_valid             (wr_valid),
+      .wr_slot              (wr_slot),
+      .wr_rsv_valid         (wr_rsv_valid),
+      .wr_rsv_walker        (wr_rsv_walker),
+      .wr_rsv_release       (wr_rsv_release),
+      .wr_rid               (wr_rid),
+      .wr_domain            (wr_domain),
+      .wr_mode              (wr_mode),
+      .wr_pasid             (wr_pasid),
+      .wr_vpn               (wr_vpn),
+      .wr_s2_root           (wr_s2_root),
+      .wr_s2_depth          (wr_s2_depth),
+      .wr_pt_ptr            (wr_pt_ptr),
+      .wr_stale             (wr_stale),
+      .wa_valid             (wa_valid),
+      .wa_slot              (wa_slot),
+      .wa_kind              (wa_kind),
+      .wa_walker            (wa_walker),
+      .wa_status            (wa_status),
+      .wa_reason            (wa_reason),
+      .wa_ppn               (wa_ppn),
+      .wa_size              (wa_size),
+      .wa_r                 (wa_r),
+      .wa_w                 (wa_w),
+      .ww_any               (ww_any),
+      .wf_valid             (wf_valid),
+      .wf_walker            (wf_walker),
+      .dl_valid             (dl_valid),
+      .dl_walker            (dl_walker),
+      .dl_status            (dl_status),
+      .dl_reason            (dl_reason),
+      .dl_ppn               (dl_ppn),
+      .dl_size              (dl_size),
+      .dl_r                 (dl_r),
+      .dl_w                 (dl_w),
+      .dl_rewait_others     (dl_rewait_others),
+      .dl_rid               (dl_rid),
+      .fl_valid             (fl_valid),
+      .fl_ready             (fl_ready),
+      .fl_walker            (fl_walker),
+      .fl_domain            (fl_domain),
+      .fl_pasid             (fl_pasid),
+      .fl_s1                (fl_s1),
+      .fl_s2                (fl_s2),
+      .fl_vpn               (fl_vpn),
+      .fl_size              (fl_size),
+      .fl_ppn               (fl_ppn),
+      .fl_r                 (fl_r),
+      .fl_w                 (fl_w),
+      .fp_valid             (fp_valid),
+      .fp_walker            (fp_walker),
+      .pc_req_valid         (pc_req_valid),
+      .pc_req_ready         (pc_req_ready),
+      .pc_req_walker        (pc_req_walker),
+      .pc_req_rid           (pc_req_rid),
+      .pc_req_domain        (pc_req_domain),
+      .pc_req_pasid         (pc_req_pasid),
+      .pc_req_pt_ptr        (pc_req_pt_ptr),
+      .pc_rsp_valid         (pc_rsp_valid),
+      .pc_rsp_walker        (pc_rsp_walker),
+      .pc_rsp_status        (pc_rsp_status),
+      .pc_rsp_reason        (pc_rsp_reason),
+      .pc_rsp_root          (pc_rsp_root),
+      .pc_rsp_depth         (pc_rsp_depth),
+      .pc_rsp_root_spa_valid(pc_rsp_root_spa_valid),
+      .pc_rsp_root_spa      (pc_rsp_root_spa),
+      .pc_upd_valid         (pc_upd_valid),
+      .pc_upd_rid           (pc_upd_rid),
+      .pc_upd_pasid         (pc_upd_pasid),
+      .pc_upd_root_spa      (pc_upd_root_spa),
+      .inv_valid            (inv_valid),
+      .inv_type             (inv_type),
+      .inv_rid              (inv_rid),
+      .inv_domain           (inv_domain),
+      .inv_done             (inv_done),
+      .m_ar_valid           (m_ar_valid),
+      .m_ar_ready           (m_ar_ready),
+      .m_ar_id              (m_ar_id),
+      .m_ar_addr            (m_ar_addr),
+      .m_ar_len             (m_ar_len),
+      .mr_valid             (mr_valid),
+      .mr_id                (mr_id),
+      .mr_data              (mr_data),
+      .mr_resp              (mr_resp),
+      .mr_last              (mr_last),
+      .cfg_contain_thresh   (cfg_contain_thresh),
+      .st_contain_valid     (st_contain_valid),
+      .st_contain_rid       (st_contain_rid)
+  );
+
+  tb_ptw_mem u_mem (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .ar_valid(m_ar_valid),
+      .ar_ready(m_ar_ready),
+      .ar_id   (m_ar_id),
+      .ar_addr (m_ar_addr),
+      .ar_len  (m_ar_len),
+      .r_valid (mr_valid),
+      .r_id    (mr_id),
+      .r_data  (mr_data),
+      .r_resp  (mr_resp),
+      .r_last  (mr_last)
+  );
+
+  // configuration
+  typedef struct {
+    bit [15:0] domain;
+    bit [2:0]  mode;
+    bit [39:0] pt_ptr;
+  } rid_cfg_t;
+
+  typedef struct {
+    bit [39:0] root;
+    int        depth;
+    bit        bad;
+  } ctx_cfg_t;
+
+  rid_cfg_t        rid_cfg  [int];
+  bit       [39:0] dom_root [int];
+  int              dom_depth[int];
+  ctx_cfg_t        ctx_cfg  [longint];
+
+  function automatic longint ctx_key(bit [15:0] domain, bit [19:0] pasid);
+    return {28'h0, domain, pasid};
+  endfunction
+
+  // requests
+  typedef struct {
+    int        rid;
+    bit [19:0] pasid;
+    bit [51:0] vpn;
+    bit        stale;
+  } req_t;
+
+  typedef struct {
+    int        state;
+    int        rid;
+    bit [15:0] domain;
+    bit [2:0]  mode;
+    bit [19:0] pasid;
+    bit [51:0] vpn;
+    bit        stale;
+    result_t   exp;
+    int        exp_reads;
+    int        walker;
+    longint    age;
+  } slot_t;
+
+  typedef struct {
+    bit        busy;
+    bit        delivered;
+    bit        stale;
+    bit        fill_sent;
+    bit [15:0] domain;
+    bit [2:0]  mode;
+    bit [19:0] pasid;
+    bit [51:0] vpn;
+    int        rid;
+    result_t   exp;
+    int        exp_reads;
+    int        reads;
+  } walker_t;
+
+  typedef struct {
+    int     slot;
+    int     walker;
+    longint due;
+  } replay_t;
+
+  typedef struct {
+    int        walker;
+    longint    due;
+    bit [2:0]  st;
+    bit [7:0]  reason;
+    bit [39:0] root;
+    int        depth;
+    bit        spa_valid;
+    bit [39:0] spa;
+  } ctx_rsp_t;
+
+  typedef struct {
+    int     walker;
+    longint due;
+  } fp_t;
+
+  req_t     issue_q                [      $];
+  slot_t    slots                  [  SLOTS];
+  walker_t  wk                     [WALKERS];
+  int       waitq                  [      $];
+  replay_t  replays                [      $];
+  ctx_rsp_t ctx_q                  [      $];
+  fp_t      fp_q                   [      $];
+  bit       contained_now          [int];
+  bit       contained_ever         [int];
+  int       fault_run              [int];
+
+  longint   cycle = 0;
+  longint   age_count = 0;
+  int       errors = 0;
+  int       checks = 0;
+  int       issue_gap_pct = 0;
+  int       release_pct = 0;
+  int       spa_pct = 50;
+  int       fl_ready_pct = 70;
+  int       pc_ready_pct = 70;
+  bit       expect_exact_reads = 0;
+  int       inv_dones = 0;
+  int       stat_kind              [      8];
+  int       stat_walks = 0;
+  int       stat_max_reads = 0;
+  int       stat_rewait = 0;
+
+  bit       prev_wr_valid = 0;
+  int       prev_wr_slot = 0;
+  bit       prev_wr_rsv = 0;
+  int       prev_rsv_walker = 0;
+  bit       prev_inv = 0;
+  bit       hold_wr = 0;
+  bit       st_seen_valid = 0;
+  int       st_seen_rid = 0;
+  bit       trace = 0;
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("%0d: %s", cycle, msg);
+  endfunction
+
+  function automatic bit same_result(result_t a, result_t b);
+    if (a.status != b.status || a.reason != b.reason) return 0;
+    if (a.status != `SK_ST_OK) return 1;
+    return a.ppn == b.ppn && a.size == b.size && a.r == b.r && a.w == b.w;
+  endfunction
+
+  function automatic string show(result_t a);
+    return $sformatf("st %0d rs %02h ppn %h size %0d r %0d w %0d", a.status, a.reason, a.ppn,
+                     a.size, a.r, a.w);
+  endfunction
+
+  function automatic result_t expected(int rid, bit [19:0] pasid, bit [51:0] vpn, output int reads);
+    rid_cfg_t c;
+    ctx_cfg_t x;
+    result_t  res;
+    c = rid_cfg[rid];
+    reads = 0;
+    if (c.mode != `SK_MODE_S2) begin
+      x = ctx_cfg[ctx_key(c.domain, pasid)];
+      if (x.bad) begin
+        res = '0;
+        res.status = `SK_ST_INVALID_DTE;
+        res.reason = `SK_IDE_PASID_NOT_VALID;
+        return res;
+      end
+      return ref_walk(c.mode, vpn, dom_root[c.domain], dom_depth[c.domain], x.root, x.depth, reads);
+    end
+    return ref_walk(c.mode, vpn, dom_root[c.domain], dom_depth[c.domain], 40'h0, 1, reads);
+  endfunction
+
+  function automatic int free_slot();
+    for (int s = 0; s < SLOTS; s++) begin
+      if (slots[s].state == S_FREE) return s;
+    end
+    return -1;
+  endfunction
+
+  function automatic void enqueue_wait(int s);
+    int pos;
+    pos = waitq.size();
+    for (int i = 0; i < waitq.size(); i++) begin
+      if (slots[waitq[i]].age > slots[s].age) begin
+        pos = i;
+        break;
+      end
+    end
+    waitq.insert(pos, s);
+    slots[s].state = S_WAITQ;
+  endfunction
+
+  function automatic void finish_slot(int s, result_t got, string how);
+    checks++;
+    if (!same_result(got, slots[s].exp)) begin
+      fail($sformatf(
+           "slot %0d rid %0d vpn %h %s: got %s expected %s",
+           s,
+           slots[s].rid,
+           slots[s].vpn,
+           how,
+           show(
+               got
+           ),
+           show(
+               slots[s].exp
+           )
+           ));
+    end
+    slots[s].state = S_FREE;
+  endfunction
+
+  function automatic bit walker_free_for_start(int w);
+    if (!wk[w].busy) return 1;
+    return wk[w].delivered && !wk[w].fill_sent;
+  endfunction
+
+  // answers
+  function automatic void take_answer();
+    int s;
+    int w;
+    result_t got;
+    s = wa_slot;
+    w = wa_walker;
+    stat_kind[wa_kind]++;
+    if (trace)
+      $display("%0d: slot %0d rid %0d kind %0d walker %0d", cycle, s, slots[s].rid, wa_kind, w);
+    if (slots[s].state != S_ASK) fail($sformatf("answer for slot %0d not asking", s));
+    if (slots[s].stale && (wa_kind == `SK_WACK_JOIN || wa_kind == `SK_WACK_RESULT)) begin
+      fail($sformatf("stale request of slot %0d took kind %0d", s, wa_kind));
+    end
+    if (contained_now.exists(
+            slots[s].rid
+        ) && (wa_kind == `SK_WACK_JOIN || wa_kind == `SK_WACK_RESULT ||
+              (wa_kind == `SK_WACK_START && !prev_wr_rsv))) begin
+      fail($sformatf("contained rid %0d got kind %0d", slots[s].rid, wa_kind));
+    end
+    case (wa_kind)
+      `SK_WACK_START: begin
+        if (prev_wr_rsv && w != prev_rsv_walker) fail("reserved replay started another walker");
+        if (!walker_free_for_start(w)) fail($sformatf("start on busy walker %0d", w));
+        wk[w] = '{
+            busy: 1,
+            delivered: 0,
+            stale: slots[s].stale | inv_valid | prev_inv,
+            fill_sent: 0,
+            domain: slots[s].domain,
+            mode: slots[s].mode,
+            pasid: slots[s].pasid,
+            vpn: slots[s].vpn,
+            rid: slots[s].rid,
+            exp: slots[s].exp,
+            exp_reads: slots[s].exp_reads,
+            reads: 0
+        };
+        slots[s].state = S_WALK;
+        slots[s].walker = w;
+        stat_walks++;
+      end
+      `SK_WACK_JOIN: begin
+        if (!wk[w].busy || wk[w].delivered || wk[w].domain != slots[s].domain ||
+            wk[w].pasid != slots[s].pasid || wk[w].vpn != slots[s].vpn ||
+            wk[w].mode != slots[s].mode) begin
+          fail($sformatf("slot %0d joined walker %0d that does not walk its page", s, w));
+        end
+        slots[s].state  = S_WALK;
+        slots[s].walker = w;
+      end
+      `SK_WACK_RESULT: begin
+        if (wk[w].vpn != slots[s].vpn || wk[w].domain != slots[s].domain) begin
+          fail($sformatf("slot %0d took a result from walker %0d of another page", s, w));
+        end
+        got = '{
+            status: wa_status,
+            reason: wa_reason,
+            ppn: wa_ppn,
+            size: wa_size,
+            r: wa_r,
+            w: wa_w
+        };
+        finish_slot(s, got, "result");
+      end
+      `SK_WACK_WAIT: begin
+        enqueue_wait(s);
+      end
+      `SK_WACK_CONTAINED: begin
+        if (!contained_now.exists(slots[s].rid))
+          fail($sformatf("rid %0d contained early", slots[s].rid));
+        if (wa_status != `SK_ST_PAGE_FAULT || wa_reason != `SK_PF_CONTAINED)
+          fail("contained answer fields");
+        slots[s].state = S_FREE;
+        checks++;
+      end
+      default: fail($sformatf("answer kind %0d", wa_kind));
+    endcase
+  endfunction
+
+  // deliveries
+  function automatic void take_delivery();
+    int w;
+    result_t got;
+    w   = dl_walker;
+    got = '{status: dl_status, reason: dl_reason, ppn: dl_ppn, size: dl_size, r: dl_r, w: dl_w};
+    if (!wk[w].busy || wk[w].delivered) fail($sformatf("delivery from idle walker %0d", w));
+    if (dl_rewait_others) begin
+      stat_rewait++;
+      if (!contained_ever.exists(dl_rid))
+        fail($sformatf("walk of rid %0d cut without containment", dl_rid));
+      if (dl_rid != wk[w].rid) fail("cut delivery names another rid");
+      if (dl_status != `SK_ST_PAGE_FAULT || dl_reason != `SK_PF_CONTAINED)
+        fail("cut delivery fields");
+    end else begin
+      if (!same_result(got, wk[w].exp)) begin
+        fail($sformatf(
+             "walker %0d vpn %h delivered %s expected %s", w, wk[w].vpn, show(got), show(wk[w].exp)
+             ));
+      end
+      if (wk[w].reads > wk[w].exp_reads) begin
+        fail($sformatf(
+             "walker %0d made %0d reads, the reference %0d", w, wk[w].reads, wk[w].exp_reads));
+      end
+      if (expect_exact_reads && wk[w].exp_reads != 48) begin
+        fail($sformatf("the deepest image needs %0d reads, not 48", wk[w].exp_reads));
+      end
+      if (!fault_run.exists(wk[w].rid)) fault_run[wk[w].rid] = 0;
+      if (dl_status == `SK_ST_PAGE_FAULT) fault_run[wk[w].rid]++;
+      else if (dl_status == `SK_ST_OK) fault_run[wk[w].rid] = 0;
+    end
+    if (wk[w].reads > 48) fail($sformatf("walker %0d made %0d reads", w, wk[w].reads));
+    if (wk[w].reads > stat_max_reads) stat_max_reads = wk[w].reads;
+    wk[w].delivered = 1;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (slots[s].state == S_WALK && slots[s].walker == w) begin
+        if (dl_rewait_others && slots[s].rid != dl_rid) begin
+          enqueue_wait(s);
+        end else if (dl_rewait_others) begin
+          slots[s].state = S_FREE;
+          checks++;
+        end else begin
+          finish_slot(s, got, "delivery");
+        end
+      end
+    end
+  endfunction
+
+  function automatic void take_fill();
+    int w;
+    w = fl_walker;
+    checks++;
+    if (!wk[w].busy || !wk[w].delivered) fail($sformatf("fill from walker %0d before delivery", w));
+    if (wk[w].stale) fail($sformatf("fill from stale walker %0d", w));
+    if (wk[w].exp.status != `SK_ST_OK) fail("fill from a faulted walk");
+    if (fl_domain != wk[w].domain || fl_pasid != wk[w].pasid || fl_vpn != wk[w].vpn)
+      fail("fill key");
+    if (fl_ppn != wk[w].exp.ppn || fl_size != wk[w].exp.size || fl_r != wk[w].exp.r ||
+        fl_w != wk[w].exp.w) begin
+      fail("fill fields");
+    end
+    if (fl_s1 != (wk[w].mode != `SK_MODE_S2) || fl_s2 != (wk[w].mode != `SK_MODE_S1))
+      fail("fill kind");
+    wk[w].fill_sent = 1;
+    fp_q.push_back('{walker: w, due: cycle + 1 + ($urandom % 12)});
+  endfunction
+
+  function automatic void take_ctx_request();
+    ctx_rsp_t r;
+    rid_cfg_t c;
+    ctx_cfg_t x;
+    int w;
+    w = pc_req_walker;
+    c = rid_cfg[pc_req_rid];
+    if (!wk[w].busy || wk[w].rid != pc_req_rid || wk[w].pasid != pc_req_pasid)
+      fail("context request fields");
+    if (pc_req_domain != c.domain || pc_req_pt_ptr != c.pt_ptr) fail("context request fields");
+    x = ctx_cfg[ctx_key(c.domain, pc_req_pasid)];
+    r.walker = w;
+    r.due = cycle + 1 + ($urandom % 15);
+    r.st = x.bad ? `SK_ST_INVALID_DTE : `SK_ST_OK;
+    r.reason = x.bad ? `SK_IDE_PASID_NOT_VALID : 8'h00;
+    r.root = x.root;
+    r.depth = x.depth;
+    r.spa_valid = 0;
+    r.spa = 0;
+    if (c.mode == `SK_MODE_NESTED && ($urandom % 100) < spa_pct) begin
+      step_t t;
+      t = s2_table(dom_root[c.domain], dom_depth[c.domain], x.root);
+      if (t.status == `SK_ST_OK) begin
+        r.spa_valid = 1;
+        r.spa = t.ppn;
+      end
+    end
+    ctx_q.push_back(r);
+  endfunction
+
+  function automatic void check_ctx_update();
+    rid_cfg_t c;
+    ctx_cfg_t x;
+    step_t t;
+    checks++;
+    c = rid_cfg[pc_upd_rid];
+    x = ctx_cfg[ctx_key(c.domain, pc_upd_pasid)];
+    t = s2_table(dom_root[c.domain], dom_depth[c.domain], x.root);
+    if (c.mode != `SK_MODE_NESTED || t.status != `SK_ST_OK || t.ppn != pc_upd_root_spa) begin
+      fail($sformatf("context update rid %0d root %h", pc_upd_rid, pc_upd_root_spa));
+    end
+  endfunction
+
+  // one cycle of the neighbouring units
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      if (!hold_wr) wr_valid <= 1'b0;
+      wr_rsv_release <= 1'b0;
+      ww_any <= 1'b0;
+      fp_valid <= 1'b0;
+      pc_rsp_valid <= 1'b0;
+      fl_ready <= 1'b0;
+      pc_req_ready <= 1'b0;
+      prev_wr_valid = 0;
+    end else begin
+      // sample what the cycle just ending carried
+      if (st_contain_valid && (!st_seen_valid || st_contain_rid != st_seen_rid)) begin
+        st_seen_valid = 1;
+        st_seen_rid   = st_contain_rid;
+        if (!fault_run.exists(
+                st_contain_rid
+            ) || fault_run[st_contain_rid] < cfg_contain_thresh || cfg_contain_thresh == 0) begin
+          if (!contained_ever.exists(st_contain_rid)) begin
+            fail($sformatf(
+                 "rid %0d contained after %0d faults",
+                 st_contain_rid,
+                 fault_run.exists(
+                     st_contain_rid
+                 ) ? fault_run[st_contain_rid] : 0
+                 ));
+          end
+        end
+        contained_now[st_contain_rid]  = 1;
+        contained_ever[st_contain_rid] = 1;
+      end
+      if (fl_valid && fl_ready) take_fill();
+      if (prev_wr_valid) begin
+        if (!wa_valid || wa_slot != prev_wr_slot)
+          fail($sformatf("no answer for slot %0d", prev_wr_slot));
+        else take_answer();
+      end else if (wa_valid) begin
+        fail("answer without request");
+      end
+      if (dl_valid) take_delivery();
+      if (wf_valid) begin
+        if (!ww_any) fail("reservation while no miss waits");
+        if (waitq.size() == 0) begin
+          fail("reservation with an empty wait queue");
+        end else begin
+          int s;
+          s = waitq.pop_front();
+          slots[s].state = S_REPLAY;
+          replays.push_back('{slot: s, walker: wf_walker, due: cycle + 2 + ($urandom % 5)});
+        end
+      end
+      if (pc_req_valid && pc_req_ready) take_ctx_request();
+      if (pc_upd_valid) check_ctx_update();
+      if (m_ar_valid && m_ar_ready) wk[m_ar_id[2:0]].reads++;
+      if (inv_done) inv_dones++;
+      prev_inv = inv_valid;
+      if (inv_valid) begin
+        for (int w = 0; w < WALKERS; w++) begin
+          if (wk[w].busy) wk[w].stale = 1;
+        end
+      end
+
+      // drive the next cycle
+      prev_wr_valid = wr_valid;
+      prev_wr_slot = wr_slot;
+      prev_wr_rsv = wr_rsv_valid;
+      prev_rsv_walker = wr_rsv_walker;
+      wr_valid <= 1'b0;
+      wr_rsv_valid <= 1'b0;
+      wr_rsv_release <= 1'b0;
+      if (replays.size() != 0 && replays[0].due <= cycle) begin
+        replay_t rp;
+        int s;
+        rp = replays.pop_front();
+        s  = rp.slot;
+        if (($urandom % 100) < release_pct) begin
+          // the replay hit elsewhere and hands the walker back
+          wr_rsv_release <= 1'b1;
+          wr_rsv_walker <= 3'(rp.walker);
+          wr_rid <= 16'(slots[s].rid);
+          slots[s].state = S_FREE;
+        end else begin
+          wr_valid <= 1'b1;
+          wr_slot <= 6'(s);
+          wr_rsv_valid <= 1'b1;
+          wr_rsv_walker <= 3'(rp.walker);
+          wr_rid <= 16'(slots[s].rid);
+          wr_domain <= slots[s].domain;
+          wr_mode <= slots[s].mode;
+          wr_pasid <= slots[s].pasid;
+          wr_vpn <= slots[s].vpn;
+          wr_s2_root <= dom_root[slots[s].domain];
+          wr_s2_depth <= 3'(dom_depth[slots[s].domain]);
+          wr_pt_ptr <= rid_cfg[slots[s].rid].pt_ptr;
+          wr_stale <= slots[s].stale;
+          slots[s].state = S_ASK;
+        end
+      end else if (issue_q.size() != 0 && ($urandom % 100) >= issue_gap_pct && free_slot() >= 0) begin
+        req_t rq;
+        int s;
+        int reads;
+        rid_cfg_t c;
+        rq = issue_q.pop_front();
+        s = free_slot();
+        c = rid_cfg[rq.rid];
+        slots[s].state = S_ASK;
+        slots[s].rid = rq.rid;
+        slots[s].domain = c.domain;
+        slots[s].mode = c.mode;
+        slots[s].pasid = rq.pasid;
+        slots[s].vpn = rq.vpn;
+        slots[s].stale = rq.stale;
+        slots[s].exp = expected(rq.rid, rq.pasid, rq.vpn, reads);
+        slots[s].exp_reads = reads;
+        slots[s].age = age_count++;
+        wr_valid <= 1'b1;
+        wr_slot <= 6'(s);
+        wr_rid <= 16'(rq.rid);
+        wr_domain <= c.domain;
+        wr_mode <= c.mode;
+        wr_pasid <= rq.pasid;
+        wr_vpn <= rq.vpn;
+        wr_s2_root <= dom_root[c.domain];
+        wr_s2_depth <= 3'(dom_depth[c.domain]);
+        wr_pt_ptr <= c.pt_ptr;
+        wr_stale <= rq.stale;
+      end
+      ww_any   <= waitq.size() != 0;
+
+      fp_valid <= 1'b0;
+      if (fp_q.size() != 0 && fp_q[0].due <= cycle) begin
+        fp_t f;
+        f = fp_q.pop_front();
+        fp_valid  <= 1'b1;
+        fp_walker <= 3'(f.walker);
+        wk[f.walker].busy = 0;
+      end
+      fl_ready <= ($urandom % 100) < fl_ready_pct;
+      pc_req_ready <= ($urandom % 100) < pc_ready_pct;
+
+      pc_rsp_valid <= 1'b0;
+      if (ctx_q.size() != 0 && ctx_q[0].due <= cycle) begin
+        ctx_rsp_t r;
+        r = ctx_q.pop_front();
+        pc_rsp_valid <= 1'b1;
+        pc_rsp_walker <= 3'(r.walker);
+        pc_rsp_status <= r.st;
+        pc_rsp_reason <= r.reason;
+        pc_rsp_root <= r.root;
+        pc_rsp_depth <= 3'(r.depth);
+        pc_rsp_root_spa_valid <= r.spa_valid;
+        pc_rsp_root_spa <= r.spa;
+      end
+    end
+  end
+
+  // set-up helpers
+  task automatic add_domain(int domain, int depth);
+    dom_root[domain]  = new_table();
+    dom_depth[domain] = depth;
+  endtask
+
+  task automatic add_rid(int rid, int domain, bit [2:0] mode);
+    rid_cfg[rid] = '{domain: 16'(domain), mode: mode, pt_ptr: 40'(32'h5000 + rid)};
+  endtask
+
+  task automatic add_ctx(int domain, bit [19:0] pasid, int depth, bit nested, bit bad);
+    ctx_cfg[ctx_key(
+        16'(domain), pasid
+    )] =
+    '{root: nested ? new_gpa_table() : new_table(), depth: depth, bad: bad};
+  endtask
+
+  function automatic bit [51:0] random_vpn(int depth);
+    bit [51:0] v;
+    v = 0;
+    for (int l = 1; l <= depth; l++) begin
+      bit [51:0] index;
+      index = (($urandom % 4) == 0) ? 0 : 52'($urandom % 512);
+      if (9 * (l - 1) < 52) v |= index << (9 * (l - 1));
+    end
+    if (9 * depth < 52) begin
+      v &= (52'h1 << (9 * depth)) - 1;
+      if (($urandom % 25) == 0) v |= 52'h1 << (9 * depth + ($urandom % (52 - 9 * depth)));
+    end
+    return v;
+  endfunction
+
+  function automatic void build_for(int rid, bit [19:0] pasid, bit [51:0] vpn, int hostile_pct);
+    rid_cfg_t c;
+    ctx_cfg_t x;
+    c = rid_cfg[rid];
+    case (c.mode)
+      `SK_MODE_S2: build_plain(dom_root[c.domain], dom_depth[c.domain], vpn, hostile_pct, 25);
+      `SK_MODE_S1: begin
+        x = ctx_cfg[ctx_key(c.domain, pasid)];
+        build_plain(x.root, x.depth, vpn, hostile_pct, 25);
+      end
+      default: begin
+        x = ctx_cfg[ctx_key(c.domain, pasid)];
+        build_nested(dom_root[c.domain], dom_depth[c.domain], x.root, x.depth, vpn, hostile_pct,
+                     25);
+      end
+    endcase
+  endfunction
+
+  task automatic push_req(int rid, bit [19:0] pasid, bit [51:0] vpn, bit stale = 0);
+    issue_q.push_back('{rid: rid, pasid: pasid, vpn: vpn, stale: stale});
+  endtask
+
+  task automatic wait_idle(int limit, string phase);
+    int n;
+    n = 0;
+    while (n < limit) begin
+      bit idle;
+      @(posedge clk);
+      n++;
+      idle = issue_q.size() == 0 && replays.size() == 0 && waitq.size() == 0;
+      for (int s = 0; s < SLOTS; s++) if (slots[s].state != S_FREE) idle = 0;
+      if (idle && fp_q.size() == 0 && u_mem.idle()) break;
+    end
+    if (n >= limit) begin
+      int left;
+      left = 0;
+      for (int s = 0; s < SLOTS; s++) if (slots[s].state != S_FREE) left++;
+      fail($sformatf("%s: %0d slots still busy after %0d cycles", phase, left, limit));
+    end
+    repeat (20) @(posedge clk);
+  endtask
+
+  task automatic invalidate(bit [1:0] kind, int rid, int hold);
+    int seen;
+    seen = inv_dones;
+    @(posedge clk);
+    inv_valid <= 1'b1;
+    inv_type <= kind;
+    inv_rid <= 16'(rid);
+    inv_domain <= 16'h0;
+    repeat (hold) @(posedge clk);
+    while (inv_dones == seen) @(posedge clk);
+    repeat (2) @(posedge clk);
+    inv_valid <= 1'b0;
+    @(posedge clk);
+    if (inv_dones != seen + 1)
+      fail($sformatf("%0d done pulses for one invalidation", inv_dones - seen));
+    if (kind == `SK_INV_DEVICE && contained_now.exists(rid)) contained_now.delete(rid);
+  endtask
+
+  task automatic do_reset(int length, int rid, bit [51:0] vpn);
+    int reads;
+    rid_cfg_t c;
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (length) @(posedge clk);
+    issue_q.delete();
+    waitq.delete();
+    replays.delete();
+    ctx_q.delete();
+    fp_q.delete();
+    contained_now.delete();
+    for (int s = 0; s < SLOTS; s++) slots[s].state = S_FREE;
+    for (int w = 0; w < WALKERS; w++) wk[w].busy = 0;
+    // a request in the first cycle out of reset
+    c = rid_cfg[rid];
+    slots[0].state = S_ASK;
+    slots[0].rid = rid;
+    slots[0].domain = c.domain;
+    slots[0].mode = c.mode;
+    slots[0].pasid = 0;
+    slots[0].vpn = vpn;
+    slots[0].stale = 0;
+    slots[0].exp = expected(rid, 0, vpn, reads);
+    slots[0].exp_reads = reads;
+    slots[0].age = age_count++;
+    hold_wr = 1;
+    rst_n <= 1'b1;
+    wr_valid <= 1'b1;
+    wr_slot <= 6'd0;
+    wr_rsv_valid <= 1'b0;
+    wr_rid <= 16'(rid);
+    wr_domain <= c.domain;
+    wr_mode <= c.mode;
+    wr_pasid <= 20'h0;
+    wr_vpn <= vpn;
+    wr_s2_root <= dom_root[c.domain];
+    wr_s2_depth <= 3'(dom_depth[c.domain]);
+    wr_pt_ptr <= c.pt_ptr;
+    wr_stale <= 1'b0;
+    @(posedge clk);
+    hold_wr = 0;
+  endtask
+
+  // phases
+  task automatic phase_single();
+    int rids[$];
+    $display("phase: single-stage walks");
+    for (int d = 1; d <= 6; d++) begin
+      add_domain(100 + d, d);
+      add_rid(200 + d, 100 + d, `SK_MODE_S2);
+      rids.push_back(200 + d);
+      add_domain(110 + d, 1);
+      add_rid(210 + d, 110 + d, `SK_MODE_S1);
+      add_ctx(110 + d, 20'h0, d, 0, 0);
+      add_ctx(110 + d, 20'h33, 7 - d, 0, 0);
+      rids.push_back(210 + d);
+    end
+    for (int n = 0; n < 400; n++) begin
+      int rid;
+      bit [19:0] pasid;
+      bit [51:0] vpn;
+      rid   = rids[$urandom%rids.size()];
+      pasid = (rid_cfg[rid].mode == `SK_MODE_S1 && ($urandom % 2)) ? 20'h33 : 20'h0;
+      if (rid_cfg[rid].mode == `SK_MODE_S2) vpn = random_vpn(dom_depth[rid_cfg[rid].domain]);
+      else vpn = random_vpn(ctx_cfg[ctx_key(rid_cfg[rid].domain, pasid)].depth);
+      build_for(rid, pasid, vpn, 8);
+      push_req(rid, pasid, vpn);
+      if (($urandom % 4) == 0) push_req(rid, pasid, vpn);
+    end
+    wait_idle(200000, "single");
+  endtask
+
+  task automatic phase_nested();
+    int rids[$];
+    $display("phase: nested walks");
+    for (int d = 1; d <= 6; d++) begin
+      add_domain(120 + d, 1 + ($urandom % 6));
+      add_rid(220 + d, 120 + d, `SK_MODE_NESTED);
+      add_rid(230 + d, 120 + d, `SK_MODE_NESTED);
+      add_ctx(120 + d, 20'h0, d, 1, 0);
+      add_ctx(120 + d, 20'h5, 1 + ($urandom % 6), 1, 0);
+      add_ctx(120 + d, 20'h6, 2, 1, 1);
+      rids.push_back(220 + d);
+      rids.push_back(230 + d);
+    end
+    for (int n = 0; n < 400; n++) begin
+      int rid;
+      bit [19:0] pasid;
+      bit [51:0] vpn;
+      int pick;
+      rid   = rids[$urandom%rids.size()];
+      pick  = $urandom % 10;
+      pasid = (pick < 5) ? 20'h0 : (pick < 9) ? 20'h5 : 20'h6;
+      vpn   = random_vpn(ctx_cfg[ctx_key(rid_cfg[rid].domain, pasid)].depth);
+      build_for(rid, pasid, vpn, 6);
+      push_req(rid, pasid, vpn);
+      if (($urandom % 4) == 0) push_req((rid >= 230) ? rid - 10 : rid + 10, pasid, vpn);
+    end
+    wait_idle(400000, "nested");
+  endtask
+
+  // the same page asked every cycle across a walk and its delivery
+  task automatic phase_joins();
+    $display("phase: joins around delivery");
+    add_domain(140, 4);
+    add_rid(240, 140, `SK_MODE_S2);
+    add_rid(241, 140, `SK_MODE_S2);
+    for (int n = 0; n < 6; n++) begin
+      bit [51:0] vpn;
+      vpn = random_vpn(4);
+      build_for(240, 0, vpn, 0);
+      issue_gap_pct = 0;
+      for (int k = 0; k < 120; k++) push_req((k % 3) ? 240 : 241, 0, vpn, (k % 17) == 5);
+      wait_idle(50000, "joins");
+    end
+  endtask
+
+  // an axi error on a read that three joined requests share
+  task automatic phase_shared_error();
+    bit [51:0] vpn;
+    longint unsigned addr;
+    int joins;
+    $display("phase: table read error shared by three requests");
+    add_domain(150, 3);
+    add_rid(250, 150, `SK_MODE_S2);
+    add_rid(251, 150, `SK_MODE_S2);
+    for (int n = 0; n < 4; n++) begin
+      vpn = random_vpn(3);
+      build_for(250, 0, vpn, 0);
+      addr = ({24'h0, dom_root[150]} << 12) + (longint'(index_of(vpn, 3)) << 3);
+      if (n >= 2) begin
+        // the error on the leaf read instead of the root
+        bit [63:0] e;
+        bit err;
+        e = read_entry(dom_root[150], index_of(vpn, 3), err);
+        if (e[11:9] != 0 && e[0])
+          addr = ({24'h0, e[51:12]} << 12) + (longint'(index_of(vpn, int'(e[11:9]))) << 3);
+      end
+      slverr[addr>>4] = 1;
+      invalidate(`SK_INV_PAGES, 0, 1);
+      u_mem.lat_min = 40;
+      u_mem.lat_max = 60;
+      joins = stat_kind[`SK_WACK_JOIN];
+      trace = 1;
+      push_req(250, 0, vpn);
+      push_req(251, 0, vpn);
+      push_req(250, 0, vpn);
+      wait_idle(20000, "shared error");
+      trace = 0;
+      if (stat_kind[`SK_WACK_JOIN] != joins + 2) fail("the three requests did not share one walk");
+      slverr.delete(addr >> 4);
+    end
+    u_mem.lat_min = 2;
+    u_mem.lat_max = 30;
+  endtask
+
+  // the longest nested walk, 48 reads on a cold walk cache
+  task automatic phase_deepest();
+    bit [51:0] vpn;
+    $display("phase: 48-read walks");
+    add_domain(160, 6);
+    add_rid(260, 160, `SK_MODE_NESTED);
+    add_ctx(160, 20'h0, 6, 1, 0);
+    spa_pct = 0;
+    for (int n = 0; n < 3; n++) begin
+      vpn = random_vpn(6);
+      vpn &= (52'h1 << 52) - 1;
+      build_deepest(dom_root[160], 6, ctx_cfg[ctx_key(16'd160, 20'h0)].root, 6, vpn);
+      invalidate(`SK_INV_PAGES, 0, 1);
+      expect_exact_reads = 1;
+      push_req(260, 0, vpn);
+      wait_idle(20000, "deepest");
+      expect_exact_reads = 0;
+    end
+    spa_pct = 50;
+  endtask
+
+  // fault containment of one requester, others keep their walks
+  task automatic phase_contain();
+    bit [51:0] vpn;
+    bit [51:0] shared;
+    int seen;
+    $display("phase: fault containment");
+    add_domain(170, 3);
+    add_rid(270, 170, `SK_MODE_S2);
+    add_rid(271, 170, `SK_MODE_S2);
+    cfg_contain_thresh <= 8'd4;
+    u_mem.lat_min = 60;
+    u_mem.lat_max = 120;
+    // rid 270 faults on every page but one, whose walk rid 271 joins
+    shared = 52'h0_0000_0000_1000;
+    build_plain(dom_root[170], 3, shared, 0, 0);
+    push_req(270, 0, shared);
+    for (int n = 0; n < 6; n++) push_req(271, 0, shared);
+    for (int n = 0; n < 40; n++) begin
+      vpn = {25'h0, 9'(n + 10), 18'h0};
+      push_req(270, 0, vpn);
+    end
+    wait_idle(100000, "contain");
+    if (!contained_now.exists(270)) fail("faulting rid 270 was not contained");
+    if (contained_ever.exists(271)) fail("rid 271 contained");
+    seen = stat_kind[`SK_WACK_CONTAINED];
+    for (int n = 0; n < 5; n++) push_req(270, 0, {25'h0, 9'(n + 60), 18'h0});
+    wait_idle(20000, "contained answers");
+    if (stat_kind[`SK_WACK_CONTAINED] < seen + 5) fail("contained rid still walks");
+    invalidate(`SK_INV_DEVICE, 270, 3);
+    cfg_contain_thresh <= 8'd0;
+    seen = stat_kind[`SK_WACK_CONTAINED];
+    for (int n = 0; n < 5; n++) push_req(270, 0, {25'h0, 9'(n + 60), 18'h0});
+    wait_idle(20000, "after release");
+    if (stat_kind[`SK_WACK_CONTAINED] != seen) fail("containment not cleared by the invalidation");
+    u_mem.lat_min = 2;
+    u_mem.lat_max = 30;
+  endtask
+
+  // random traffic with invalidations, read errors, releases and stale requests
+  task automatic phase_random(int count);
+    int rids[$];
+    $display("phase: random traffic");
+    foreach (rid_cfg[r]) if (r < 260 && r != 250 && r != 251) rids.push_back(r);
+    release_pct   = 5;
+    issue_gap_pct = 30;
+    for (int n = 0; n < count; n++) begin
+      int rid;
+      bit [19:0] pasid;
+      bit [51:0] vpn;
+      rid_cfg_t c;
+      rid = rids[$urandom%rids.size()];
+      c = rid_cfg[rid];
+      pasid = 0;
+      if (c.mode == `SK_MODE_S1) pasid = ($urandom % 2) ? 20'h33 : 20'h0;
+      if (c.mode == `SK_MODE_NESTED) pasid = ($urandom % 2) ? 20'h5 : 20'h0;
+      if (c.mode == `SK_MODE_S2) vpn = random_vpn(dom_depth[c.domain]);
+      else vpn = random_vpn(ctx_cfg[ctx_key(c.domain, pasid)].depth);
+      build_for(rid, pasid, vpn, 10);
+      push_req(rid, pasid, vpn, ($urandom % 20) == 0);
+      if (($urandom % 3) == 0) push_req(rid, pasid, vpn);
+    end
+    for (int n = 0; n < 10; n++) begin
+      repeat (200 + $urandom % 300) @(posedge clk);
+      invalidate(($urandom % 2) ? `SK_INV_PAGES : `SK_INV_DEVICE, 200 + ($urandom % 40),
+                 1 + $urandom % 20);
+    end
+    wait_idle(400000, "random");
+    release_pct   = 0;
+    issue_gap_pct = 0;
+  endtask
+
+  // reset with walks in flight, then a walk in the first cycle after it
+  task automatic phase_reset();
+    bit [51:0] vpn;
+    $display("phase: reset in mid-traffic");
+    for (int n = 0; n < 30; n++) begin
+      vpn = random_vpn(4);
+      build_for(204, 0, vpn, 0);
+      push_req(204, 0, vpn);
+    end
+    repeat (60) @(posedge clk);
+    add_domain(180, 2);
+    add_rid(280, 180, `SK_MODE_S2);
+    vpn = random_vpn(2);
+    build_for(280, 0, vpn, 0);
+    do_reset(3, 280, vpn);
+    wait_idle(20000, "after reset");
+    if (stat_kind[`SK_WACK_START] == 0) fail("no walk after reset");
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    for (int w = 0; w < WALKERS; w++) wk[w].busy = 0;
+    for (int s = 0; s < SLOTS; s++) slots[s].state = S_FREE;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    // first cycle after reset
+    add_domain(99, 1);
+    add_rid(199, 99, `SK_MODE_S2);
+    build_plain(dom_root[99], 1, 52'h17, 0, 100);
+    push_req(199, 0, 52'h17);
+    wait_idle(5000, "first");
+
+    phase_single();
+    phase_nested();
+    phase_joins();
+    phase_shared_error();
+    phase_deepest();
+    phase_contain();
+    phase_random(600);
+    phase_reset();
+
+    $display("walks %0d, answers start %0d join %0d wait %0d result %0d contained %0d", stat_walks,
+             stat_kind[`SK_WACK_START], stat_kind[`SK_WACK_JOIN], stat_kind[`SK_WACK_WAIT],
+             stat_kind[`SK_WACK_RESULT], stat_kind[`SK_WACK_CONTAINED]);
+    $display("most reads in one walk %0d, cut deliveries %0d, checks %0d", stat_max_reads,
+             stat_rewait, checks);
+    if (errors == 0) $display("%0d passed, 0 failed", checks);
+    else $display("%0d passed, %0d failed", checks - errors, errors);
+    $finish;
+  end
+
+endmodule
