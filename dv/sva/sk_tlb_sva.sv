@@ -43,18 +43,18 @@ module sk_tlb_sva (
   default clocking cb @(posedge clk);
   endclocking
 
-  // reset
-  a_ready_in_reset :
-  assert property (!rst_n |-> !fl_ready);
-  a_quiet_after_reset :
-  assert property ($past(!rst_n) |-> !mnt_valid && !fp_valid && !inv_done && !t3_hit && !t5_hit);
-
   // reset is released on a clock edge, where disable iff already sees it high, so the
   // antecedents also test the sampled reset
   logic rst_n_q;
   wire  live = rst_n && rst_n_q;
 
   always_ff @(posedge clk) rst_n_q <= rst_n;
+
+  // reset
+  a_ready_in_reset :
+  assert property (!rst_n |-> !fl_ready);
+  a_quiet_after_reset :
+  assert property (rst_n && !rst_n_q |-> !mnt_valid && !fp_valid && !inv_done && !t3_hit && !t5_hit);
 
   // maintenance requests
   a_scan_in_window :

@@ -130,6 +130,7 @@ module sk_tlb (
   wire hold_drop = hold_valid_reg && !fill_grant && (hold_stale_reg || inv_valid) && !fill_in_4;
   wire fill_accept = fl_valid && fl_ready;
 
+  // the request falls in the grant cycle itself, so the arbiter never grants it twice
   assign mnt_valid = fill_request || scan_request;
   assign mnt_scan  = scan_request && !fill_request;
   assign fl_ready  = rst_n && !hold_valid_reg;
