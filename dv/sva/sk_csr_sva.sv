@@ -302,3 +302,82 @@ module sk_csr_sva (
 endmodule
 
 bind sk_csr sk_csr_sva u_sk_csr_sva (.*);
+
+module sk_csr_skid_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic s_valid,
+    input logic hold_valid,
+    input logic out_valid
+);
+
+  // the arbiter offers an entry only where the buffer promised space
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) s_valid |-> !hold_valid);
+
+  a_hold_behind_out :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_valid |-> out_valid);
+
+endmodule
+
+module sk_csr_credit_sva #(
+    parameter int CAP   = 4,
+    parameter int CNT_W = 3
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             take,
+    input logic             give,
+    input logic [CNT_W-1:0] count
+);
+
+  a_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) count <= CAP);
+
+  a_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) give && !take |-> count != 0);
+
+  a_no_take_at_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) take && !give |-> count < CAP);
+
+endmodule
+
+module sk_csr_rr_sva #(
+    parameter int N = 3
+) (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [N-1:0] ready
+);
+
+  a_one_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ready));
+
+endmodule
+
+bind sk_csr_skid sk_csr_skid_sva u_sk_csr_skid_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .s_valid   (s_valid),
+    .hold_valid(hold_valid_reg),
+    .out_valid (out_valid_reg)
+);
+
+bind sk_csr_credit sk_csr_credit_sva #(
+    .CAP  (CAP),
+    .CNT_W($clog2(CAP + 1))
+) u_sk_csr_credit_sva (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .take (take),
+    .give (give),
+    .count(count_reg)
+);
+
+bind sk_csr_rr sk_csr_rr_sva #(
+    .N(N)
+) u_sk_csr_rr_sva (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .ready(ready_reg)
+);

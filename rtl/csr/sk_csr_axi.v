@@ -95,7 +95,7 @@ module sk_csr_axi (
   localparam AW_W = `SK_AXI_ID_W + `SK_AXI_ADDR_W;
   localparam W_W = `SK_AXI_DATA_W + `SK_AXI_STRB_W;
 
-  // ready and valid outputs stay low until the first cycle after reset
+  // the response readies rise in the first cycle after reset
   reg run_reg;
 
   always @(posedge clk) begin
@@ -205,8 +205,7 @@ module sk_csr_axi (
                | ({AR_W{rd_ready[RD_CMD]}} & {cmd_ar_id, cmd_ar_addr, cmd_ar_len});
 
   sk_csr_credit #(
-      .CAP  (PTW_CAP),
-      .CNT_W(4)
+      .CAP(PTW_CAP)
   ) u_ptw_credit (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -216,8 +215,7 @@ module sk_csr_axi (
   );
 
   sk_csr_credit #(
-      .CAP  (CTX_CAP),
-      .CNT_W(3)
+      .CAP(CTX_CAP)
   ) u_ctx_credit (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -227,8 +225,7 @@ module sk_csr_axi (
   );
 
   sk_csr_credit #(
-      .CAP  (CMD_RD_CAP),
-      .CNT_W(1)
+      .CAP(CMD_RD_CAP)
   ) u_cmd_rd_credit (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -293,8 +290,7 @@ module sk_csr_axi (
               | ({W_W{wr_ready[WR_EVT]}} & {evt_aw_data, evt_aw_strb});
 
   sk_csr_credit #(
-      .CAP  (CMD_WR_CAP),
-      .CNT_W(1)
+      .CAP(CMD_WR_CAP)
   ) u_cmd_wr_credit (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -304,8 +300,7 @@ module sk_csr_axi (
   );
 
   sk_csr_credit #(
-      .CAP  (EVT_CAP),
-      .CNT_W(2)
+      .CAP(EVT_CAP)
   ) u_evt_credit (
       .clk       (clk),
       .rst_n     (rst_n),

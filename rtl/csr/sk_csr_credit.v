@@ -1,6 +1,5 @@
 module sk_csr_credit #(
-    parameter CAP   = 4,
-    parameter CNT_W = 3
+    parameter CAP = 4
 ) (
     input  wire clk,
     input  wire rst_n,
@@ -9,6 +8,7 @@ module sk_csr_credit #(
     output wire avail_next
 );
 
+  localparam CNT_W = $clog2(CAP + 1);
   localparam [CNT_W-1:0] FULL = CAP;
 
   reg [CNT_W-1:0] count_reg;

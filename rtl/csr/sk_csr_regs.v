@@ -58,7 +58,7 @@ module sk_csr_regs (
 
   localparam DATA_W = `SK_APB_DATA_W;
   localparam STRB_W = DATA_W / 8;
-  localparam CTRL_W = 4;
+  localparam CTRL_W = `SK_CTRL_MSI_EN + 1;
 
   // page numbers span LO[31:12] and HI[19:0]
   localparam PAGE_SHIFT = 12;
@@ -75,7 +75,7 @@ module sk_csr_regs (
 
   localparam DT_SIZE_W = `SK_RID_W + 1;
   localparam [DT_SIZE_W-1:0] DT_SIZE_MAX = 1 << `SK_RID_W;
-  localparam CONTAIN_VALID_BIT = 31;
+  localparam CONTAIN_VALID_BIT = DATA_W - 1;
 
   localparam [31:0] ATS_TIMEOUT_RESET = 32'h0001_0000;
   localparam [`SK_REASON_W-1:0] CONTAIN_THRESH_RESET = 8'd16;
