@@ -32,6 +32,7 @@ package sk_ref_pkg;
     bit [51:0] addr;
     int size;
     int size_alt;
+    bit [51:0] addr_alt;
     bit read_ok;
     bit write_ok;
     bit event_valid;
@@ -406,6 +407,7 @@ package sk_ref_pkg;
       p.size = t.size;
       p.size_alt = (t.size > 21) ? 21 : t.size;
       p.addr = t.pa & ~((52'h1 << t.size) - 1);
+      p.addr_alt = t.pa & ~((52'h1 << p.size_alt) - 1);
       return p;
     end
 

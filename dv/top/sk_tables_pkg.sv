@@ -169,7 +169,7 @@ package sk_tables_pkg;
   // stage-2 mapping of a guest address, of random size, unless one exists
   function automatic void map_guest(group_t g, bit [51:0] gpa);
     void'(map_page(1'b0, 52'h0, 0, g.s2_root, g.s2_depth, {12'h000, gpa}, random_pa(),
-                   random_leaf_level(g.s2_depth), pick(90), pick(80), 30));
+                   random_leaf_level(g.s2_depth), pick(95), pick(90), 30));
   endfunction
 
   // page tables and targets of one domain
@@ -193,7 +193,7 @@ package sk_tables_pkg;
         bit [63:0] va;
         va = random_va(g.s2_depth);
         if (map_page(1'b0, 52'h0, 0, g.s2_root, g.s2_depth, va, random_pa(),
-                     random_leaf_level(g.s2_depth), pick(90), pick(75), 30))
+                     random_leaf_level(g.s2_depth), pick(95), pick(85), 30))
           targets[id].push_back({1'b0, 20'h0, va});
       end
     end
@@ -219,8 +219,8 @@ package sk_tables_pkg;
           leaf = random_leaf_level(depth);
           pa = nested ? (52'h80_0000_0000 | 52'({$urandom, $urandom} % 64'h80_0000_0000)) :
               random_pa();
-          if (map_page(nested, g.s2_root, g.s2_depth, root, depth, va, pa, leaf, pick(90),
-                       pick(75), 30)) begin
+          if (map_page(nested, g.s2_root, g.s2_depth, root, depth, va, pa, leaf, pick(95),
+                       pick(85), 30)) begin
             bit pasid_valid;
             pasid_valid = (pasid != 0) || pick(50);
             targets[id].push_back({pasid_valid, 20'(pasid), va});

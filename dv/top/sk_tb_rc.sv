@@ -110,9 +110,13 @@ module sk_tb_rc (
   bit serial_checks;
   bit check_enable = 1'b1;
   bit expect_timeouts;
+  bit debug;
+
+  initial debug = $test$plusargs("debug");
   longint latency_sum;
   int latency_count;
   pred_t last_pred;
+  int outcomes[bit [11:0]];
 
   // drops queued requests but keeps the one on the port
   function automatic void keep_presented();
@@ -234,13 +238,11 @@ module sk_tb_rc (
 
     if (check_enable) begin
       string what;
-      bit [51:0] alt;
       bit size_ok;
       what = $sformatf("tag %0d rid %h pasid %0d/%h va %h len %0d write %0d %s", tag, r.rid,
                        r.pasid_valid, r.pasid, r.va, r.len, r.write, kind_text(r.kind));
-      alt = p.addr & ~((52'h1 << p.size_alt) - 1);
       size_ok = (m_rsp_size == p.size && m_rsp_addr == p.addr) ||
-          (m_rsp_size == p.size_alt && m_rsp_addr == alt);
+          (p.size != p.size_alt && m_rsp_size == p.size_alt && m_rsp_addr == p.addr_alt);
       if (m_rsp_status != p.abort)
         fail($sformatf("%s: status %0d, expected %0d (event %0d reason %02h)", what,
                        m_rsp_status, p.abort, p.event_type, p.reason));
@@ -250,6 +252,7 @@ module sk_tb_rc (
                        p.size, p.read_ok, p.write_ok));
     end
 
+    outcomes[{p.event_type, p.reason}]++;
     if (p.event_valid) begin
       event_t e;
       e.kind = p.event_type;
@@ -282,8 +285,14 @@ module sk_tb_rc (
     bit [47:0] line;
     line = a.addr[51:4];
     if (a.id < 8) begin
-      if (!expected_table.exists(line))
+      if (!expected_table.exists(line)) begin
         fail($sformatf("walker %0d read %h, which no outstanding request's walk reads", a.id, a.addr));
+        if (debug)
+          foreach (busy[tag])
+            if (busy[tag] && !responded[tag])
+              $display("  outstanding tag %0d rid %h va %h lines %p", tag, slot[tag].rid,
+                       slot[tag].va, slot[tag].table_lines);
+      end
     end else if (a.id < 12) begin
       if (!expected_context.exists(line))
         fail($sformatf("context read %h, which no outstanding request needs", a.addr));

@@ -194,6 +194,20 @@ task automatic drain_events();
   reg_write(`SK_REG_EVT_HEAD, evt_head * 16);
 endtask
 
+// reads the ring until no record has arrived for a while
+task automatic settle_events(int quiet = 3000);
+  int idle;
+  idle = 0;
+  while (idle < quiet) begin
+    int records;
+    records = ring_events.size();
+    drain_events();
+    if (ring_events.size() == records) idle += 500;
+    else idle = 0;
+    wait_cycles(500);
+  end
+endtask
+
 // Compares the ring with the events the model expects. Merging folds
 // occurrences of one key into a single record, so counts are summed per key.
 task automatic check_events(int dropped = 0);

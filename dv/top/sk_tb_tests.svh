@@ -168,10 +168,7 @@ task automatic test_smoke_pass_through();
             $urandom % 2 ? `SK_KIND_UNTRANSLATED : `SK_KIND_ATS);
     if (chance(20)) rc.wait_responses();
   end
-  rc.wait_idle();
-  wait_cycles(200);
-  drain_events();
-  check_events();
+  finish_traffic();
 endtask
 
 // one stage-2 device with a hand-checked walk, then random pages
@@ -189,10 +186,7 @@ task automatic test_smoke_s2_walk();
     rc.wait_responses();
   end
   rc.send(1, 0, 0, 64'h7f_0000_0000, 4, 0, `SK_KIND_UNTRANSLATED);
-  rc.wait_idle();
-  wait_cycles(200);
-  drain_events();
-  check_events();
+  finish_traffic();
 endtask
 
 // random traffic over random tables
@@ -225,7 +219,7 @@ task automatic random_setup(int mode, int group_count, int rid_count, int pages,
   for (int n = 0; n < rid_count; n++) begin
     int g;
     g = n % group_count;
-    write_device(rid, group_dte(g, chance(90), chance(80), chance(70)));
+    write_device(rid, group_dte(g, chance(95), chance(90), chance(70)));
     rid_group[rid] = g;
     rid_list.push_back(rid);
     rid += 1 + $urandom % 5;
@@ -303,18 +297,19 @@ endtask
 task automatic finish_traffic();
   bit [31:0] dropped;
   rc.wait_idle();
-  wait_cycles(400);
-  drain_events();
+  settle_events();
   reg_read(`SK_REG_DROP_COUNT, dropped);
   check_events(dropped);
   $display("requests %0d, aborts %0d, walk read checks %0d, dropped events %0d", rc.issued,
            rc.aborts, rc.walk_checks, dropped);
+  if (rc.debug) foreach (rc.outcomes[k]) $display("  outcome type %0d reason %02h: %0d", k[11:8], k[7:0], rc.outcomes[k]);
 endtask
 
 task automatic random_traffic(int mode, int requests, int burst = 64);
   start_block(16, 8, 15);
   reg_write(`SK_REG_CONTAIN_THRESH, 0);
-  random_setup(mode, 6, 24, 12, (mode == `SK_MODE_S2) ? 1 : 3, 4);
+  random_setup(mode, 6, 24, 12, (mode == `SK_MODE_S2) ? 1 : 3,
+               (mode == `SK_MODE_NESTED) ? 2 : 3);
   for (int n = 0; n < requests; n++) begin
     random_request();
     if (n % burst == burst - 1) rc.wait_responses();
@@ -396,8 +391,7 @@ task automatic test_hit_latency();
   if (utlb > 4) fail($sformatf("micro-TLB hit latency %0d above 4", utlb));
   if (iotlb > 7) fail($sformatf("IOTLB hit latency %0d above 7", iotlb));
   if (direct > 6) fail($sformatf("pass-through latency %0d above 6", direct));
-  drain_events();
-  check_events();
+  finish_traffic();
 endtask
 
 // 64 requesters, all hits, response port always ready
@@ -447,9 +441,7 @@ task automatic test_throughput_all_hit();
   $display("FIGURE loaded_latency_mean %0.2f", real'(rc.latency_sum - latency_sum) /
            real'(rc.latency_count - latency_count + (rc.latency_count == latency_count)));
   if (rate < 0.95) fail($sformatf("throughput %0.3f responses per cycle, below 0.95", rate));
-  rc.wait_idle();
-  drain_events();
-  check_events();
+  finish_traffic();
 endtask
 
 // command ring wrapping, with traffic running
@@ -628,8 +620,7 @@ task automatic test_illegal_command_halt();
     wait_completions();
     if (read32(FLAG_BASE + 52'h700) != 32'h77) fail("store did not run after the restart");
   end
-  wait_cycles(500);
-  drain_events();
+  settle_events();
   check_events();
 endtask
 
@@ -662,16 +653,23 @@ task automatic test_event_ring_wrap_overflow();
   reg_expect(`SK_REG_STATUS, 1 << `SK_STATUS_EVT_OVERFLOW, 0, "no overflow yet");
   check_events();
 
-  // fill the ring and the queue, then overflow
+  // fill the ring in paced bursts, then overflow it
   rc.expected_events.delete();
   ring_events.delete();
-  fault_burst(40, 1000);
-  wait_cycles(4000);
+  for (int burst = 0; burst < 3; burst++) begin
+    fault_burst(6, 1000 + burst * 6);
+    wait_cycles(3000);
+  end
+  reg_read(`SK_REG_EVT_TAIL, value);
+  if (value != ((evt_head + 15) % 16) * 16)
+    fail($sformatf("full ring has tail %h, expected %h", value, ((evt_head + 15) % 16) * 16));
+  reg_expect(`SK_REG_STATUS, 1 << `SK_STATUS_EVT_OVERFLOW, 0, "no overflow with three queued");
+  fault_burst(20, 2000);
+  wait_cycles(500);
   reg_expect(`SK_REG_STATUS, 1 << `SK_STATUS_EVT_OVERFLOW, 1 << `SK_STATUS_EVT_OVERFLOW,
              "overflow status");
   reg_expect(`SK_REG_IRQ_STATUS, 1 << `SK_IRQ_OVERFLOW, 1 << `SK_IRQ_OVERFLOW, "overflow cause");
-  reg_read(`SK_REG_EVT_TAIL, value);
-  if (value != 15 * 16) fail($sformatf("full ring has tail %h, expected %h", value, 15 * 16));
+  reg_expect(`SK_REG_DROP_COUNT, 32'hffff_ffff, 20, "every event dropped while the ring is full");
 
   // completion-wait interrupt with the ring full
   reg_write(`SK_REG_IRQ_STATUS, 4'hf);
@@ -682,11 +680,11 @@ task automatic test_event_ring_wrap_overflow();
 
   reg_read(`SK_REG_DROP_COUNT, dropped);
   if (dropped == 0) fail("no dropped events with a full ring");
-  drain_events();
-  wait_cycles(3000);
-  drain_events();
+  settle_events();
   check_events(dropped);
 
+  reg_write(`SK_REG_IRQ_STATUS, 4'hf);
+  reg_expect(`SK_REG_IRQ_STATUS, 4'hf, 0, "causes cleared");
   reg_write(`SK_REG_DROP_COUNT, 0);
   reg_expect(`SK_REG_DROP_COUNT, 32'hffff_ffff, 0, "drop count cleared");
   reg_write(`SK_REG_STATUS, 1 << `SK_STATUS_EVT_OVERFLOW);
@@ -797,6 +795,8 @@ task automatic test_pde_next_level_not_lower();
       e = read64(address);
       if (e[11:9] != 0) e[11:9] = 6;
       write64(address, e);
+    end
+    for (int i = 0; i < targets[g].size(); i++) begin
       rc.send(case_count, targets[g][i].pasid_valid, targets[g][i].pasid, targets[g][i].va, 8, 0,
               `SK_KIND_UNTRANSLATED);
       rc.wait_responses();
