@@ -457,6 +457,11 @@ module tb_ctx;
       p1_slot <= 6'(rec.id);
       drive_lookup <= 1'b1;
       drive_rec <= rec;
+      // a buffer may be released in the cycle its last replay is in cycle 1
+      if (rec.replay) begin
+        buf_users[rec.buf_index]--;
+        buf_release[rec.buf_index] = 1'b1;
+      end
     end else if (rst_n && $urandom_range(99) < 10) begin
       // maintenance cycles pass through without a lookup
       p1_op <= 2'($urandom_range(2, 3));
@@ -559,6 +564,8 @@ module tb_ctx;
     end
   end
 
+  int crel_pct = 50;
+
   // a release is held back in the cycle an acknowledge names the buffer
   always @(negedge clk) begin
     crel_valid <= 1'b0;
@@ -569,7 +576,7 @@ module tb_ctx;
             !(cm_ack_valid && cm_ack_accept && cm_ack_buf == 2'(b)) &&
             $urandom_range(
                 99
-            ) < 50) begin
+            ) < crel_pct) begin
           crel_valid <= 1'b1;
           crel_buf   <= 2'(b);
           buf_release[b] = 1'b0;
@@ -632,8 +639,6 @@ module tb_ctx;
           end
         end
         lookup(rid, 1'b1, 2'(b), rec);
-        buf_users[b]--;
-        buf_release[b] = 1'b1;
         if (!rec.hit) fail($sformatf("replay of rid %0h did not hit", rid));
         result = rec;
         return;
@@ -905,7 +910,7 @@ module tb_ctx;
     lookup_t rec;
     int f;
     access (16'(rid), rec, f);
-    expect_fetches(what, f, want_fetches);
+    if (want_fetches >= 0) expect_fetches(what, f, want_fetches);
     check_dev(what, rec, expect_dev(rid));
   endtask
 
@@ -1044,6 +1049,64 @@ module tb_ctx;
     dev_case("inv b after", 16'h0601, 0);
     invalidate(`SK_INV_PAGES, 16'h0600, 16'h0060, 1'b1);
     dev_case("pages keep device entry", 16'h0600, 0);
+  endtask
+
+  // a second request of a device at each offset from its first, released at once, so
+  // that one probe misses in the fill cycle and asks for the entry again
+  task automatic test_refill_race();
+    crel_pct = 100;
+    bubble_pct = 0;
+    ar_ready_pct = 100;
+    lat_min = 20;
+    lat_max = 20;
+    for (int delay = 16; delay < 40; delay++) begin
+      write_dte(16'h0900 + delay, make_dte(1, 2, delay, 1, 1, 0, 3, 0, 40'h90000, 40'h0));
+      fork
+        dev_case("refill race first", 16'h0900 + delay, 1);
+        begin
+          lookup_t rec;
+          int f;
+          repeat (delay) @(posedge clk);
+          access (16'h0900 + delay, rec, f);
+          check_dev("refill race second", rec, expect_dev(16'h0900 + delay));
+        end
+      join
+      dev_case("refill race after", 16'h0900 + delay, 0);
+    end
+    crel_pct = 50;
+    bubble_pct = 20;
+    ar_ready_pct = 80;
+    lat_min = 4;
+    lat_max = 20;
+  endtask
+
+  // lookups of the victim while a fill replaces it
+  task automatic test_victim_race();
+    write_dte(16'h0A00, make_dte(1, 1, 16'h00A0, 1, 1, 0, 0, 0, 40'h0, 40'h0));
+    write_dte(16'h0A01, make_dte(1, 2, 16'h00A1, 0, 1, 1, 5, 0, 40'hA1000, 40'h0));
+    for (int n = 0; n < DEV_ENTRIES; n++) begin
+      write_dte(16'h0A10 + n, make_dte(1, 1, 16'h0A10 + n, 1, 0, 0, 0, 0, 40'h0, 40'h0));
+    end
+    for (int round = 0; round < 8; round++) begin
+      bit stop = 0;
+      dev_case("victim", 16'h0A00, -1);
+      for (int n = 1; n < DEV_ENTRIES; n++) dev_case("victim fill", 16'h0A10 + n, -1);
+      bubble_pct = round * 10;
+      fork
+        begin
+          dev_case("victim replacement", 16'h0A01, 1);
+          stop = 1;
+        end
+        while (!stop) begin
+          dev_case("victim lookup", 16'h0A00, -1);
+        end
+        while (!stop) begin
+          dev_case("victim lookup", 16'h0A00, -1);
+        end
+      join
+      invalidate(`SK_INV_DEVICE, 16'h0A01, 16'h0, 1'b0);
+    end
+    bubble_pct = 20;
   endtask
 
   task automatic test_replacement();
@@ -1450,6 +1513,8 @@ module tb_ctx;
     test_stale();
     test_inv_device();
     test_replacement();
+    test_refill_race();
+    test_victim_race();
     test_pasid_basic();
     test_pasid_checks();
     test_pasid_join();
