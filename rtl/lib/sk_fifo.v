@@ -19,10 +19,13 @@ module sk_fifo #(
   reg [ADDR_W-1:0] rd_ptr_reg;
   reg [ADDR_W:0] count_reg;
 
+  localparam [ADDR_W-1:0] LAST = DEPTH - 1;
+  localparam [ADDR_W:0] FULL = DEPTH;
+
   wire push = s_valid && s_ready;
   wire pop = m_valid && m_ready;
 
-  assign s_ready = (count_reg != DEPTH);
+  assign s_ready = (count_reg != FULL);
   assign m_valid = (count_reg != 0);
   assign m_data  = mem_reg[rd_ptr_reg];
   assign count   = count_reg;
@@ -41,10 +44,10 @@ module sk_fifo #(
       count_reg  <= {(ADDR_W + 1) {1'b0}};
     end else begin
       if (push) begin
-        wr_ptr_reg <= (wr_ptr_reg == DEPTH - 1) ? {ADDR_W{1'b0}} : wr_ptr_reg + 1'b1;
+        wr_ptr_reg <= (wr_ptr_reg == LAST) ? {ADDR_W{1'b0}} : wr_ptr_reg + 1'b1;
       end
       if (pop) begin
-        rd_ptr_reg <= (rd_ptr_reg == DEPTH - 1) ? {ADDR_W{1'b0}} : rd_ptr_reg + 1'b1;
+        rd_ptr_reg <= (rd_ptr_reg == LAST) ? {ADDR_W{1'b0}} : rd_ptr_reg + 1'b1;
       end
       if (push && !pop) begin
         count_reg <= count_reg + 1'b1;
