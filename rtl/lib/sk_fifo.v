@@ -19,7 +19,8 @@ module sk_fifo #(
   reg [ADDR_W-1:0] rd_ptr_reg;
   reg [ADDR_W:0] count_reg;
 
-  localparam [ADDR_W-1:0] LAST = DEPTH - 1;
+  localparam integer LAST_INDEX = DEPTH - 1;
+  localparam [ADDR_W-1:0] LAST = LAST_INDEX[ADDR_W-1:0];
   localparam [ADDR_W:0] FULL = DEPTH;
 
   wire push = s_valid && s_ready;
