@@ -94,7 +94,6 @@ module sk_ctx (
   wire [`SK_DEPTH_W-1:0] rp_s2_depth;
   wire [`SK_PPN_W-1:0] rp_pt_ptr;
   wire rp_stale;
-  wire [`SK_CBUFS-1:0] buf_stale;
 
   // device-cache fill
   wire fill_valid;
@@ -274,7 +273,6 @@ module sk_ctx (
       .rp_s2_depth  (rp_s2_depth),
       .rp_pt_ptr    (rp_pt_ptr),
       .rp_stale     (rp_stale),
-      .buf_stale    (buf_stale),
       .fill_valid   (fill_valid),
       .fill_taken   (fill_taken),
       .fill_rid     (fill_rid),
@@ -374,7 +372,6 @@ module sk_ctx (
       .pf_depth             (pf_depth),
       .pf_passed            (pf_passed),
       .pf_passed_buf        (pf_passed_buf),
-      .buf_stale            (buf_stale),
       .dl_allow             (dl_allow),
       .dl_pending           (dl_pending),
       .dl_valid             (dl_valid),

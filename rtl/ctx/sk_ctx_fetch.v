@@ -29,7 +29,6 @@ module sk_ctx_fetch (
     output wire [   `SK_DEPTH_W-1:0] rp_s2_depth,
     output wire [     `SK_PPN_W-1:0] rp_pt_ptr,
     output wire                      rp_stale,
-    output wire [     `SK_CBUFS-1:0] buf_stale,
     output wire                      fill_valid,
     input  wire                      fill_taken,
     output wire [     `SK_RID_W-1:0] fill_rid,
@@ -374,7 +373,6 @@ module sk_ctx_fetch (
   assign rp_s2_depth = rp_ok ? depth_reg[rp_buf] : {`SK_DEPTH_W{1'b0}};
   assign rp_pt_ptr   = rp_ok ? pt_ptr_reg[rp_buf] : {`SK_PPN_W{1'b0}};
   assign rp_stale    = stale_reg[rp_buf] || inv_valid;
-  assign buf_stale   = stale_reg;
 
   // read issue
   reg [BUFS-1:0] ar_want;

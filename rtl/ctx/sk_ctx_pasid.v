@@ -46,7 +46,6 @@ module sk_ctx_pasid (
     input  wire [ `SK_DEPTH_W-1:0] pf_depth,
     output wire                    pf_passed,
     output wire [  `SK_CBUF_W-1:0] pf_passed_buf,
-    input  wire [   `SK_CBUFS-1:0] buf_stale,
     output wire                    dl_allow,
     input  wire                    dl_pending,
     input  wire                    dl_valid,
@@ -219,7 +218,7 @@ module sk_ctx_pasid (
   wire s1_fill = s1_valid_reg && (s1_op_reg == OP_FILL);
 
   // a fill finding its key already present is dropped, so no key is held twice
-  wire fill_write = s1_fill && !s1_hit && !inv_valid && !buf_stale[s1_buf_reg];
+  wire fill_write = s1_fill && !s1_hit && !inv_valid;
 
   assign inv_ack       = s1_inv;
   assign pf_passed     = s1_fill;
