@@ -217,8 +217,9 @@ module sk_ctx_pasid (
   wire s1_inv = s1_valid_reg && (s1_op_reg == OP_INV);
   wire s1_fill = s1_valid_reg && (s1_op_reg == OP_FILL);
 
-  // a fill finding its key already present is dropped, so no key is held twice
-  wire fill_write = s1_fill && !s1_hit && !inv_valid;
+  // a fill never finds its key present: a lookup that missed before the fill joins the
+  // fetch buffer, which is held until the fill has passed this stage
+  wire fill_write = s1_fill && !inv_valid;
 
   assign inv_ack       = s1_inv;
   assign pf_passed     = s1_fill;
