@@ -264,7 +264,8 @@ module sk_ctx_fetch (
   wire last_ok = (last_status == `SK_ST_OK);
   wire completing = beat && mr_last;
 
-  // device misses: merge, allocate or refuse
+  // device misses: merge, allocate or refuse. A buffer released in this cycle takes
+  // no merge, because the request unit cannot count a slot it has not been told of.
   reg [BUFS-1:0] cm_match;
   reg [BUFS-1:0] pm_match;
 
@@ -279,6 +280,8 @@ module sk_ctx_fetch (
     end
   end
 
+  // a probe that missed in the last few cycles may have raced the fill of its own
+  // entry, so its fetch must not fill the cache a second time
   reg recent_fill;
 
   always @(*) begin
@@ -555,7 +558,7 @@ module sk_ctx_fetch (
     end
   end
 
-  // buffer contents
+  // buffer data
   always @(posedge clk) begin
     for (b = 0; b < BUFS; b = b + 1) begin
       if (cm_alloc_vec[b]) begin
