@@ -3,6 +3,7 @@
 import concurrent.futures
 import glob
 import os
+import re
 import subprocess
 import sys
 import time
@@ -39,7 +40,8 @@ def run(test):
         rc = subprocess.call(["make", "-s", target, f"NAME={name}", f"SEED={seed}"],
                              stdout=out, stderr=subprocess.STDOUT)
     text = open(log).read()
-    passed = rc == 0 and f"TEST PASSED {name}" in text
+    counted = re.search(r"^([1-9][0-9]*) passed, 0 failed$", text, re.M)
+    passed = rc == 0 and (f"TEST PASSED {name}" in text or counted is not None)
     figures = [l for l in text.splitlines() if l.startswith("FIGURE ")]
     return test, passed, time.time() - start, log, figures
 

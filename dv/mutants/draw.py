@@ -1,0 +1,93 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults with shuf and append them to the mutant table.
+
+Usage: draw.py COUNT SEED. Lines are drawn once across the units, half of them
+in control logic; rows already in the table are kept, and new draws only add
+rows.
+"""
+import glob
+import os
+import re
+import subprocess
+import sys
+
+TABLE = "dv/mutants/table.tsv"
+UNITS = ["req", "ctx", "tlb", "ptw", "cmd", "evt", "csr"]
+OPERATORS = [
+    ("==", "!="),
+    ("!=", "=="),
+    ("&&", "||"),
+    ("||", "&&"),
+    (" + ", " - "),
+    (" - ", " + "),
+    (" < ", " >= "),
+    (" > ", " <= "),
+    (" >= ", " < "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    (" & ", " | "),
+    (" | ", " & "),
+    ("!", ""),
+    ("~", ""),
+]
+CONTROL = re.compile(r"\b(if|case)\b|state|valid|ready|grant|busy|full|empty|stale|done|hit")
+SKIP = re.compile(r"^\s*(//|input|output|wire|reg|localparam|parameter|module|`|\.|\)|\()")
+
+
+def candidates():
+    rows = []
+    for unit in UNITS:
+        for path in sorted(glob.glob(f"rtl/{unit}/*.v")):
+            for number, text in enumerate(open(path), 1):
+                if SKIP.match(text) or "<=" not in text and "=" not in text:
+                    continue
+                body = text.split("//")[0]
+                if any(old in body and not (old == "!" and "!=" in body) for old, _ in OPERATORS):
+                    kind = "control" if CONTROL.search(body) else "data"
+                    rows.append((unit, path, number, kind))
+    return rows
+
+
+def shuf(items, seed):
+    source = f"/tmp/mutant_seed_{seed}"
+    with open(source, "wb") as out:
+        out.write((f"{seed}" * 4096).encode())
+    text = "\n".join(items) + "\n"
+    result = subprocess.run(["shuf", f"--random-source={source}"], input=text,
+                            capture_output=True, text=True, check=True)
+    return result.stdout.split("\n")[:-1]
+
+
+def mutate(text, pick):
+    body = text.rstrip("\n")
+    choices = [(old, new) for old, new in OPERATORS
+               if old in body and not (old == "!" and "!=" in body)]
+    old, new = choices[pick % len(choices)]
+    return body.strip(), body.replace(old, new, 1).strip()
+
+
+def main():
+    count, seed = int(sys.argv[1]), sys.argv[2]
+    existing = []
+    if os.path.exists(TABLE):
+        existing = [l.rstrip("\n").split("\t") for l in open(TABLE) if not l.startswith("id\t")]
+    taken = {(row[2], row[3]) for row in existing}
+    pool = [c for c in candidates() if (c[1], str(c[2])) not in taken]
+    keys = [f"{u}:{p}:{n}:{k}" for u, p, n, k in pool]
+    drawn = shuf(keys, seed)
+    control = [d for d in drawn if d.endswith(":control")][: count - count // 2]
+    data = [d for d in drawn if d.endswith(":data")][: count // 2]
+    next_id = len(existing) + 1
+    with open(TABLE, "a") as out:
+        if not existing:
+            out.write("id\tunit\tfile\tline\tkind\ttest\told\tnew\n")
+        for pick, key in enumerate(control + data):
+            unit, path, number, kind = key.split(":")
+            text = open(path).read().split("\n")[int(number) - 1]
+            old, new = mutate(text, int(number) + pick)
+            out.write(f"{next_id}\t{unit}\t{path}\t{number}\t{kind}\tunit:{unit}\t{old}\t{new}\n")
+            next_id += 1
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,97 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the tree and run its test.
+
+Usage: run.py [UNIT ...]. Without units every row runs. These are deliberate
+test bugs: each is applied to a copy in the build folder, never to rtl/.
+A build error or a wall-clock time-out is recorded as such and is no kill.
+"""
+import concurrent.futures
+import os
+import shutil
+import subprocess
+import sys
+
+TABLE = "dv/mutants/table.tsv"
+BUILD = os.path.abspath(os.environ.get("BUILD", "build"))
+WAIVED = "dv/mutants/waived.tsv"
+TIMEOUT = 600
+
+
+def rows(units):
+    for line in open(TABLE):
+        if line.startswith("id\t") or not line.strip():
+            continue
+        fields = line.rstrip("\n").split("\t")
+        row = dict(zip(["id", "unit", "file", "line", "kind", "test", "old", "new"], fields))
+        if not units or row["unit"] in units:
+            yield row
+
+
+def run(row):
+    work = os.path.join(BUILD, "mutants", row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    for item in ["Makefile", "rtl", "dv", "tools", "syn"]:
+        if os.path.isdir(item):
+            shutil.copytree(item, os.path.join(work, item))
+        else:
+            shutil.copy(item, work)
+    path = os.path.join(work, row["file"])
+    lines = open(path).read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        # the line may have moved since the draw
+        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return row, "line gone"
+        index = matches[0]
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    open(path, "w").write("\n".join(lines))
+    kind, name = row["test"].split(":")
+    target = "sim-unit" if kind == "unit" else "sim-top"
+    seed = "1"
+    if "@" in name:
+        name, seed = name.split("@")
+    log = os.path.join(work, "test.log")
+    try:
+        with open(log, "w") as out:
+            rc = subprocess.call(["make", "-s", target, f"NAME={name}", f"SEED={seed}",
+                                  f"BUILD={work}/build"], cwd=work, stdout=out,
+                                 stderr=subprocess.STDOUT, timeout=TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return row, "time-out"
+    text = open(log).read()
+    if rc == 0 and f"TEST PASSED {name}" in text:
+        return row, "survived"
+    if any(mark in text for mark in ["TEST FAILED", "ERROR:", "FATAL:", "watchdog", "Assertion", "assertion"]):
+        return row, "killed"
+    return row, "build error"
+
+
+def main():
+    units = sys.argv[1:]
+    waived = set()
+    if os.path.exists(WAIVED):
+        waived = {l.split("\t")[0] for l in open(WAIVED) if l.strip() and not l.startswith("id\t")}
+    selected = list(rows(units))
+    if not selected:
+        print("no mutants selected")
+        return 1
+    counts = {}
+    bad = 0
+    with concurrent.futures.ThreadPoolExecutor(os.cpu_count() or 2) as pool:
+        for row, result in pool.map(run, selected):
+            counts[result] = counts.get(result, 0) + 1
+            note = ""
+            if result == "survived" and row["id"] in waived:
+                note = " (waived)"
+            elif result != "killed":
+                bad += 1
+            print(f"mutant {row['id']:>3} {row['unit']:4} {row['file']}:{row['line']} {result}{note}")
+    print("mutants: " + ", ".join(f"{n} {k}" for k, n in sorted(counts.items())))
+    return 1 if bad else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
