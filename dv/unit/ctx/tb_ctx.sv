@@ -209,7 +209,7 @@ module tb_ctx;
     $error("cycle %0d: %s", cyc, msg);
   endfunction
 
-  // entry encodings, written from the specification
+  // entry encodings and their expected decode
 
   typedef struct packed {
     logic [`SK_ST_W-1:0]      status;
@@ -851,6 +851,7 @@ module tb_ctx;
     lk_queue.delete();
     cm_sched.delete();
     prsp.delete();
+    @(posedge clk);
     rst_n <= 1'b1;
   endtask
 
@@ -1127,7 +1128,7 @@ module tb_ctx;
     int reads_before = ar_count;
     pasid_access(walker, 16'(rid), 16'(domain), 20'(pasid), pt_ptr, r);
     check_pctx(what, r, expect_pctx(pt_ptr, pasid));
-    if (ar_count - reads_before != want_reads) begin
+    if (want_reads >= 0 && ar_count - reads_before != want_reads) begin
       fail($sformatf("%s: %0d reads, expected %0d", what, ar_count - reads_before, want_reads));
     end
   endtask
@@ -1272,12 +1273,24 @@ module tb_ctx;
     inv_valid <= 1'b0;
     slot_busy = '0;
     quiet_errors = 0;
+    bubble_pct = 0;
     reset_dut(3);
     if (quiet_errors != 0) fail("valid or ready output high during reset");
     lat_min = 4;
     lat_max = 20;
-    dev_case("first after reset", 16'h0800, 1);
-    pasid_case("pasid after reset", 1, 16'h0080, 16'h0080, 1, 40'h5B000, 1, r);
+    bubble_pct = 0;
+    fork
+      dev_case("first after reset", 16'h0800, 1);
+      pasid_case("pasid first after reset", 1, 16'h0080, 16'h0080, 1, 40'h5B000, -1, r);
+      begin
+        @(posedge clk);
+        if (!rst_n || p1_op != `SK_OP_LOOKUP || !pc_req_valid || !pc_req_ready) begin
+          fail("no request in the first cycle after reset");
+        end
+      end
+    join
+    bubble_pct = 20;
+    pasid_case("pasid after reset", 1, 16'h0080, 16'h0080, 1, 40'h5B000, 0, r);
   endtask
 
   // random traffic with invalidations that change entries
