@@ -111,6 +111,7 @@ module sk_cmd_exec (
   reg [DONE_W-1:0] done_reg;
   reg fn_valid_reg;
   reg fn_dma_reg;
+  reg wait_done_reg;
   reg cw_irq_reg;
   reg [31:0] cw_count_reg;
 
@@ -253,20 +254,22 @@ module sk_cmd_exec (
     end
   end
 
-  // halt, completion count and interrupt
+  // halt, completion count and interrupt, a cycle after the wait ends
   always @(posedge clk) begin
     if (!rst_n) begin
-      halted_reg   <= 1'b0;
-      cw_irq_reg   <= 1'b0;
-      cw_count_reg <= 32'd0;
+      halted_reg    <= 1'b0;
+      wait_done_reg <= 1'b0;
+      cw_irq_reg    <= 1'b0;
+      cw_count_reg  <= 32'd0;
     end else begin
       if (halt) begin
         halted_reg <= 1'b1;
       end else if (cfg_halt_clr) begin
         halted_reg <= 1'b0;
       end
-      cw_irq_reg <= finish_wait && cw_irq_flag;
-      if (finish_wait) begin
+      wait_done_reg <= finish_wait;
+      cw_irq_reg    <= wait_done_reg && cw_irq_flag;
+      if (wait_done_reg) begin
         cw_count_reg <= cw_count_reg + 32'd1;
       end
     end

@@ -33,6 +33,8 @@ module sk_cmd_fetch #(
 
   localparam ENT_W = `SK_RING_OFF_W - ENTRY_SHIFT;
   localparam PAGE_ENT_W = `SK_PAGE_4K - ENTRY_SHIFT;
+  localparam PAGE_OFF_W = ENT_W - PAGE_ENT_W;
+  localparam BASE_HI_W = `SK_PPN_W - PAGE_OFF_W;
   localparam DEPTH = 8;
   localparam PTR_W = 3;
   localparam CNT_W = PTR_W + 1;
@@ -55,6 +57,13 @@ module sk_cmd_fetch #(
   reg [CNT_W-1:0] reserve_reg;
   reg drop_reg;
 
+  // next burst, planned a cycle ahead
+  reg plan_valid_reg;
+  reg plan_room_reg;
+  reg [BURST_W-1:0] plan_span_reg;
+  reg [ENT_W-1:0] plan_next_reg;
+  reg [`SK_AXI_ADDR_W-1:0] plan_addr_reg;
+
   // read request
   reg ar_valid_reg;
   reg [`SK_AXI_ADDR_W-1:0] ar_addr_reg;
@@ -66,31 +75,59 @@ module sk_cmd_fetch #(
 
   // burst size: entries available up to the next 64-byte boundary, which keeps
   // a burst inside one 4 KiB page and inside the ring. A burst waits until the
-  // buffer has room for all of it.
+  // buffer has room for all of it. The plan is made from the fetch pointer of
+  // the cycle before, and holds while the pointer stays, because the tail and
+  // the room only grow meanwhile.
   wire [ENT_W-1:0] avail = (tail_entry - fetch_reg) & ent_mask;
   wire [BURST_W-1:0] avail_cap = (|avail[ENT_W-1:2]) ? BURST_MAX[BURST_W-1:0] : {1'b0, avail[1:0]};
   wire [BURST_W-1:0] to_boundary = BURST_MAX[BURST_W-1:0] - {1'b0, fetch_reg[1:0]};
   wire [CNT_W-1:0] room = DEPTH[CNT_W-1:0] - count_reg - reserve_reg;
   wire [BURST_W-1:0] span = (avail_cap < to_boundary) ? avail_cap : to_boundary;
-  wire issue = run && !drop_reg && !ar_valid_reg && (span != {BURST_W{1'b0}}) &&
-      (room >= {1'b0, span});
+  wire issue = run && !drop_reg && !ar_valid_reg && plan_valid_reg && plan_room_reg &&
+      (plan_span_reg != {BURST_W{1'b0}});
+  wire head_load = cfg_cmd_head_wr && !cfg_cmd_en;
 
-  wire [`SK_PPN_W-1:0] page = cfg_cmd_base + {{(`SK_PPN_W - (ENT_W - PAGE_ENT_W)) {1'b0}}, fetch_reg[ENT_W-1:PAGE_ENT_W]};
+  // ring page: the carry out of the low page bits picks the base or the base
+  // plus one, which is kept in a register because the base only changes while
+  // the ring is disabled
+  reg [BASE_HI_W-1:0] base_inc_reg;
+  always @(posedge clk) begin
+    base_inc_reg <= cfg_cmd_base[`SK_PPN_W-1:PAGE_OFF_W] + 1'b1;
+  end
+
+  wire [PAGE_OFF_W:0] page_low = {1'b0, cfg_cmd_base[PAGE_OFF_W-1:0]} + {1'b0, fetch_reg[ENT_W-1:PAGE_ENT_W]};
+  wire [BASE_HI_W-1:0] page_high = page_low[PAGE_OFF_W] ? base_inc_reg : cfg_cmd_base[`SK_PPN_W-1:PAGE_OFF_W];
+  wire [`SK_PPN_W-1:0] page = {page_high, page_low[PAGE_OFF_W-1:0]};
   wire [`SK_AXI_ADDR_W-1:0] issue_addr = {page, fetch_reg[PAGE_ENT_W-1:0], {ENTRY_SHIFT{1'b0}}};
   wire [ENT_W-1:0] fetch_next = (fetch_reg + {{(ENT_W - BURST_W) {1'b0}}, span}) & ent_mask;
 
-  wire [CNT_W-1:0] reserve_add = issue ? {1'b0, span} : {CNT_W{1'b0}};
+  wire [CNT_W-1:0] reserve_add = issue ? {1'b0, plan_span_reg} : {CNT_W{1'b0}};
   wire [CNT_W-1:0] reserve_next = reserve_reg + reserve_add - {{(CNT_W - 1) {1'b0}}, beat};
 
   // head
   always @(posedge clk) begin
     if (!rst_n) begin
       head_reg <= {ENT_W{1'b0}};
-    end else if (cfg_cmd_head_wr && !cfg_cmd_en) begin
+    end else if (head_load) begin
       head_reg <= head_entry & ent_mask;
     end else if (head_advance) begin
       head_reg <= head_inc;
     end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      plan_valid_reg <= 1'b0;
+    end else begin
+      plan_valid_reg <= run && !issue && !head_load;
+    end
+  end
+
+  always @(posedge clk) begin
+    plan_room_reg <= (room >= {1'b0, span});
+    plan_span_reg <= span;
+    plan_next_reg <= fetch_next;
+    plan_addr_reg <= issue_addr;
   end
 
   // fetch pointer and read request
@@ -107,15 +144,15 @@ module sk_cmd_fetch #(
       if (ar_valid_reg && m_ar_ready) begin
         ar_valid_reg <= 1'b0;
       end
-      if (cfg_cmd_head_wr && !cfg_cmd_en) begin
+      if (head_load) begin
         fetch_reg <= head_entry & ent_mask;
       end else if (!run) begin
         fetch_reg <= restart;
       end else if (issue) begin
-        fetch_reg    <= fetch_next;
+        fetch_reg    <= plan_next_reg;
         ar_valid_reg <= 1'b1;
-        ar_addr_reg  <= issue_addr;
-        ar_len_reg   <= span[1:0] - 2'd1;
+        ar_addr_reg  <= plan_addr_reg;
+        ar_len_reg   <= plan_span_reg[1:0] - 2'd1;
       end
 
       // beats of requests made before a flush are dropped

@@ -50,6 +50,8 @@ module sk_evt_queue #(
 
   localparam ENT_W = `SK_RING_OFF_W - ENTRY_SHIFT;
   localparam PAGE_ENT_W = `SK_PAGE_4K - ENTRY_SHIFT;
+  localparam PAGE_OFF_W = ENT_W - PAGE_ENT_W;
+  localparam BASE_HI_W = `SK_PPN_W - PAGE_OFF_W;
   localparam OFFSET_W = `SK_VA_W - `SK_VPN_W;
   localparam KEY_W = `SK_EVT_TYPE_W + `SK_RID_W + 1 + `SK_PASID_W + `SK_VPN_W;
   localparam DEPTH = 8;
@@ -99,8 +101,10 @@ module sk_evt_queue #(
   wire [          ENT_W-1:0] ent_mask = ~({ENT_W{1'b1}} << cfg_evt_log);
   wire [          ENT_W-1:0] tail_inc = (tail_reg + 1'b1) & ent_mask;
   wire [          ENT_W-1:0] write_tail_inc = (write_tail_reg + 1'b1) & ent_mask;
-  wire                       ring_full = (tail_inc == head_entry);
-  wire                       write_full = (write_tail_inc == head_entry);
+  reg                        ring_full_reg;
+  reg                        write_full_reg;
+  wire                       ring_full = ring_full_reg;
+  wire                       write_full = write_full_reg;
 
   // capture
   always @(posedge clk) begin
@@ -218,6 +222,33 @@ module sk_evt_queue #(
     end
   end
 
+  // fullness from the pointers of the next cycle and the head of this one, so
+  // that a head moved in this cycle counts a cycle late
+  wire tail_load_now = tail_load && !cfg_evt_en;
+  wire [ENT_W-1:0] tail_next = tail_load_now ? tail_value : pop ? tail_inc : tail_reg;
+  wire [ENT_W-1:0] write_tail_next = tail_load_now ? tail_value : rewind ? tail_reg :
+      issue ? write_tail_inc : write_tail_reg;
+
+  wire [ENT_W-1:0] tail_two = (tail_reg + {{(ENT_W - 2) {1'b0}}, 2'd2}) & ent_mask;
+  wire [ENT_W-1:0] write_tail_two = (write_tail_reg + {{(ENT_W - 2) {1'b0}}, 2'd2}) & ent_mask;
+  wire [ENT_W-1:0] load_inc = (tail_value + 1'b1) & ent_mask;
+  wire full_stay = (tail_inc == head_entry);
+  wire full_pop = (tail_two == head_entry);
+  wire full_load = (load_inc == head_entry);
+  wire write_full_stay = (write_tail_inc == head_entry);
+  wire write_full_issue = (write_tail_two == head_entry);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ring_full_reg  <= 1'b0;
+      write_full_reg <= 1'b0;
+    end else begin
+      ring_full_reg <= tail_load_now ? full_load : pop ? full_pop : full_stay;
+      write_full_reg <= tail_load_now ? full_load : rewind ? full_stay :
+          issue ? write_full_issue : write_full_stay;
+    end
+  end
+
   // ring pointers and error
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -226,19 +257,8 @@ module sk_evt_queue #(
       error_reg      <= 1'b0;
       rewind_reg     <= 1'b0;
     end else begin
-      if (tail_load && !cfg_evt_en) begin
-        tail_reg       <= tail_value;
-        write_tail_reg <= tail_value;
-      end else begin
-        if (pop) begin
-          tail_reg <= tail_inc;
-        end
-        if (rewind) begin
-          write_tail_reg <= tail_reg;
-        end else if (issue) begin
-          write_tail_reg <= write_tail_inc;
-        end
-      end
+      tail_reg       <= tail_next;
+      write_tail_reg <= write_tail_next;
 
       // after an error response nothing more is written until software
       // clears the error, and writes in flight are written again
@@ -275,7 +295,17 @@ module sk_evt_queue #(
   end
 
   // ring write
-  wire [`SK_PPN_W-1:0] page = cfg_evt_base + {{(`SK_PPN_W - (ENT_W - PAGE_ENT_W)) {1'b0}}, write_tail_reg[ENT_W-1:PAGE_ENT_W]};
+  // ring page: the carry out of the low page bits picks the base or the base
+  // plus one, which is kept in a register because the base only changes while
+  // the ring is disabled
+  reg [BASE_HI_W-1:0] base_inc_reg;
+  always @(posedge clk) begin
+    base_inc_reg <= cfg_evt_base[`SK_PPN_W-1:PAGE_OFF_W] + 1'b1;
+  end
+
+  wire [PAGE_OFF_W:0] page_low = {1'b0, cfg_evt_base[PAGE_OFF_W-1:0]} + {1'b0, write_tail_reg[ENT_W-1:PAGE_ENT_W]};
+  wire [BASE_HI_W-1:0] page_high = page_low[PAGE_OFF_W] ? base_inc_reg : cfg_evt_base[`SK_PPN_W-1:PAGE_OFF_W];
+  wire [`SK_PPN_W-1:0] page = {page_high, page_low[PAGE_OFF_W-1:0]};
   wire [KEY_W-1:0] issue_key = key_reg[issue_ptr_reg];
   reg [`SK_EVT_W-1:0] record;
   always @* begin

@@ -331,7 +331,8 @@ module tb_evt;
             fail($sformatf("event address %h, want %h", after.aw_addr, want_addr));
           if (after.aw_strb !== '1) fail("event write without every strobe");
           if (error_m || rewind_m) fail("event write while logging is stopped");
-          if (((write_tail_m + 1) & ring_mask()) == (now.head >> 4))
+          if (((write_tail_m + 1) & ring_mask()) == (earlier.head >> 4) ||
+              ((write_tail_m + 1) & ring_mask()) == (now.head >> 4))
             fail("event write into a full ring");
           if (queue_m[issued_m].count > max_count) max_count = queue_m[issued_m].count;
           issued_m++;
@@ -353,7 +354,7 @@ module tb_evt;
     end
 
     // incoming events, source 0 first
-    ring_full   = ((tail_m + 1) & ring_mask()) == (now.head >> 4);
+    ring_full   = ((tail_m + 1) & ring_mask()) == (earlier.head >> 4);
     drops_prev  = drops_stage;
     drops_stage = 0;
     model_event(earlier.ev0, now.en, ring_full, 1'b0);
