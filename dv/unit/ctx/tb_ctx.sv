@@ -1539,8 +1539,9 @@ module tb_ctx;
     if (errors == 0) begin
       $display("tb_ctx: PASS (%0d lookups, %0d misses, %0d releases, %0d reads)", lk_next_id,
                cm_count, crel_count, ar_count);
+      $display("TEST PASSED ctx");
     end else begin
-      $display("tb_ctx: FAIL with %0d errors", errors);
+      $fatal(1, "tb_ctx: FAIL with %0d errors", errors);
     end
     $finish;
   end
