@@ -16,16 +16,16 @@ def unit_tests():
     return [("unit", name, "1", False) for name in names]
 
 
-def top_tests():
+def suite_tests():
     tests = []
-    if not os.path.exists("dv/top/tests.txt"):
-        return tests
-    for line in open("dv/top/tests.txt"):
-        words = line.split("#")[0].split()
-        if not words:
-            continue
-        known = len(words) > 2 and words[2] == "known"
-        tests.append(("top", words[0], words[1], known))
+    for path in sorted(glob.glob("dv/*/tests.txt")):
+        suite = os.path.basename(os.path.dirname(path))
+        for line in open(path):
+            words = line.split("#")[0].split()
+            if not words:
+                continue
+            known = len(words) > 2 and words[2] == "known"
+            tests.append((suite, words[0], words[1], known))
     return tests
 
 
@@ -34,10 +34,10 @@ def run(test):
     log_dir = os.path.join(BUILD, "logs")
     os.makedirs(log_dir, exist_ok=True)
     log = os.path.join(log_dir, f"{kind}_{name}_{seed}.log")
-    target = f"sim-{kind}"
+    target = "sim-unit" if kind == "unit" else "sim-suite"
     start = time.time()
     with open(log, "w") as out:
-        rc = subprocess.call(["make", "-s", target, f"NAME={name}", f"SEED={seed}"],
+        rc = subprocess.call(["make", "-s", target, f"SUITE={kind}", f"NAME={name}", f"SEED={seed}"],
                              stdout=out, stderr=subprocess.STDOUT)
     text = open(log).read()
     counted = re.search(r"^([1-9][0-9]*) passed, 0 failed$", text, re.M)
@@ -48,7 +48,7 @@ def run(test):
 
 def main():
     only = sys.argv[1:]
-    tests = unit_tests() + top_tests()
+    tests = unit_tests() + suite_tests()
     if only:
         tests = [t for t in tests if t[1] in only or t[0] in only]
     if not tests:
@@ -68,7 +68,7 @@ def main():
             else:
                 failed += 1
                 state = "FAIL"
-            print(f"{state:18} {kind:4} {name} seed {seed} ({seconds:.0f} s) {log}")
+            print(f"{state:18} {kind:5} {name} seed {seed} ({seconds:.0f} s) {log}")
             for figure in figures:
                 print(f"    {figure}")
     print(f"known issues: {known_failed} failed")

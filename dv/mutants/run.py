@@ -49,14 +49,14 @@ def run(row):
     lines[index] = indent + row["new"]
     open(path, "w").write("\n".join(lines))
     kind, name = row["test"].split(":")
-    target = "sim-unit" if kind == "unit" else "sim-top"
+    target = "sim-unit" if kind == "unit" else "sim-suite"
     seed = "1"
     if "@" in name:
         name, seed = name.split("@")
     log = os.path.join(work, "test.log")
     try:
         with open(log, "w") as out:
-            rc = subprocess.call(["make", "-s", target, f"NAME={name}", f"SEED={seed}",
+            rc = subprocess.call(["make", "-s", target, f"SUITE={kind}", f"NAME={name}", f"SEED={seed}",
                                   f"BUILD={work}/build"], cwd=work, stdout=out,
                                  stderr=subprocess.STDOUT, timeout=TIMEOUT)
     except subprocess.TimeoutExpired:
