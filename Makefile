@@ -6,11 +6,12 @@ SEED ?= 1
 
 include tools/tools.mk
 
-# unit testbenches are dv/unit/NAME/tb.f with top module tb_NAME; top-level
-# tests are lines of NAME SEED in dv/top/tests.txt, a third word "known" marks
-# a listed known issue that is reported but does not fail the target
+# unit testbenches are dv/unit/NAME/tb.f with top module tb_NAME; a top-level
+# suite is dv/SUITE/tb.f with top module tb_SUITE and lines of NAME SEED in
+# dv/SUITE/tests.txt, where a third word "known" marks a listed known issue
+# that is reported but does not fail the target
 
-.PHONY: all ci tools-check lint test sim-unit sim-top elab model synth pnr clean
+.PHONY: all ci tools-check lint test sim-unit sim-suite elab model synth pnr clean
 
 all: lint test elab
 
@@ -30,9 +31,9 @@ sim-unit:
 	@mkdir -p $(BUILD)/unit/$(NAME)
 	$(call sim_run,dv/unit/$(NAME)/tb.f,tb_$(NAME),$(SEED),,$(BUILD)/unit/$(NAME))
 
-sim-top:
-	@mkdir -p $(BUILD)/top
-	$(call sim_run,dv/top/tb.f,tb_top,$(SEED),+test=$(NAME),$(BUILD)/top)
+sim-suite:
+	@mkdir -p $(BUILD)/$(SUITE)
+	$(call sim_run,dv/$(SUITE)/tb.f,tb_$(SUITE),$(SEED),+test=$(NAME),$(BUILD)/$(SUITE))
 
 test-unit-%:
 	$(MAKE) sim-unit NAME=$* SEED=$(SEED)
@@ -40,6 +41,13 @@ test-unit-%:
 elab:
 	@mkdir -p $(BUILD)/elab
 	$(call elab_run,$(RTL_F),$(TOP),$(BUILD)/elab)
+
+synth:
+	@mkdir -p $(BUILD)/synth
+	$(call synth_run,$(RTL_F),$(TOP),syn/sk_iommu.sdc,SK_ASAP7_MACROS,$(BUILD)/synth)
+	python3 syn/report.py --summary $(BUILD)/synth/summary.rpt \
+	  --endpoints $(BUILD)/synth/endpoints.rpt --paths $(BUILD)/synth/paths.rpt \
+	  --macros $(BUILD)/synth/macros.rpt
 
 model:
 	$(MAKE) -C model
