@@ -268,6 +268,8 @@ module tb_cmd;
   bit itag_out[Itags];
   longint itag_q_start[Itags];
   longint itag_q_release[Itags];
+  longint itag_q_length[Itags];
+  int itag_q_owner[Itags];
   int last_itag = Itags - 1;
   bit atsi_seen_valid = 1'b0;
   longint first_fence_done = -1;
@@ -275,6 +277,8 @@ module tb_cmd;
   int timeouts_seen = 0;
   int timeouts_expected = 0;
   int plan_next = -1;
+  int prompt_max = 0;
+  int late_rate = 30;
   logic s_atsc_ready_q = 1'b0;
 
   always @(posedge clk) s_atsc_ready_q <= s_atsc_ready;
@@ -619,7 +623,7 @@ module tb_cmd;
   function automatic bit itag_surely_busy(input int i);
     if (itag_out[i]) return 1'b1;
     if (itag_q_start[i] >= 0 && itag_q_release[i] < 0 &&
-        cycle < itag_q_start[i] + 4 * longint'(cfg_ats_timeout))
+        cycle < itag_q_start[i] + itag_q_length[i] - Margin)
       return 1'b1;
     return 1'b0;
   endfunction
@@ -627,8 +631,7 @@ module tb_cmd;
   function automatic bit itag_maybe_busy(input int i);
     if (itag_out[i]) return 1'b1;
     if (itag_q_start[i] >= 0) begin
-      if (itag_q_release[i] < 0)
-        return cycle <= itag_q_start[i] + 4 * longint'(cfg_ats_timeout) + Margin;
+      if (itag_q_release[i] < 0) return cycle <= itag_q_start[i] + itag_q_length[i] + Margin;
       return cycle <= itag_q_release[i] + Margin;
     end
     return 1'b0;
@@ -637,10 +640,25 @@ module tb_cmd;
   task automatic check_itag(input int itag);
     int p = (last_itag + 1) % Itags;
     checks++;
-    if (itag_surely_busy(itag)) fail($sformatf("itag %0d given while still in use", itag));
+    if (itag_surely_busy(itag))
+      fail($sformatf(
+           "itag %0d given while still in use (out %0d, quarantine from %0d for %0d, released %0d)",
+           itag,
+           itag_out[itag],
+           itag_q_start[itag],
+           itag_q_length[itag],
+           itag_q_release[itag]
+           ));
     while (p != itag) begin
       if (!itag_maybe_busy(p)) begin
-        fail($sformatf("itag %0d skipped free itag %0d", itag, p));
+        fail($sformatf(
+             "itag %0d skipped free itag %0d (quarantine from %0d for %0d, released %0d)",
+             itag,
+             p,
+             itag_q_start[p],
+             itag_q_length[p],
+             itag_q_release[p]
+             ));
         break;
       end
       p = (p + 1) % Itags;
@@ -658,6 +676,8 @@ module tb_cmd;
       itag_out[i] = 1'b0;
       itag_q_start[i] = -1;
       itag_q_release[i] = -1;
+      itag_q_length[i] = 0;
+      itag_q_owner[i] = -1;
     end
     foreach (ats_list[i]) begin
       if (!ats_list[i].done && ats_list[i].expect_timeout && !ats_list[i].timed_out)
@@ -704,6 +724,8 @@ module tb_cmd;
             ats_list[found].timed_out = 1'b1;
             itag_out[ats_list[found].itag] = 1'b0;
             itag_q_start[ats_list[found].itag] = cycle;
+            itag_q_length[ats_list[found].itag] = 4 * longint'(cfg_ats_timeout);
+            itag_q_owner[ats_list[found].itag] = found;
             itag_q_release[ats_list[found].itag] = -1;
           end
         end else begin
@@ -797,14 +819,16 @@ module tb_cmd;
         a.timeout = cfg_ats_timeout;
         a.timed_out = 1'b0;
         a.done = 1'b0;
-        plan = plan_next >= 0 ? plan_next : (chance(70) ? PlanPrompt : $urandom_range(1, 3));
+        plan = plan_next >= 0 ?
+            plan_next : (chance(100 - late_rate) ? PlanPrompt : $urandom_range(1, 3));
         a.plan = plan;
         a.expect_timeout = (plan != PlanPrompt);
         if (a.expect_timeout) timeouts_expected++;
         itag_out[a.itag] = 1'b1;
         case (plan)
           PlanPrompt:
-          schedule_atsc(cycle + $urandom_range(1, cfg_ats_timeout - Margin), a.rid, a.itag);
+          schedule_atsc(cycle + $urandom_range(
+                        1, prompt_max > 0 ? prompt_max : cfg_ats_timeout - Margin), a.rid, a.itag);
           PlanLate:
           schedule_atsc(cycle + cfg_ats_timeout + Margin + $urandom_range(
                         1, 4 * cfg_ats_timeout - 2 * Margin), a.rid, a.itag);
@@ -818,14 +842,25 @@ module tb_cmd;
 
       // completions leaving the device
       if (s_atsc_valid && s_atsc_ready) begin
+        automatic int hit = -1;
         foreach (ats_list[i]) begin
-          if (!ats_list[i].done && ats_list[i].rid == s_atsc_rid && ats_list[i].itag == s_atsc_itag) begin
-            if (ats_list[i].timed_out) begin
+          if (hit < 0 && !ats_list[i].done && !ats_list[i].timed_out &&
+              ats_list[i].rid == s_atsc_rid && ats_list[i].itag == s_atsc_itag)
+            hit = i;
+        end
+        if (hit >= 0) begin
+          itag_out[s_atsc_itag] = 1'b0;
+          ats_list[hit].done = 1'b1;
+        end else begin
+          foreach (ats_list[i]) begin
+            if (hit < 0 && !ats_list[i].done && ats_list[i].timed_out &&
+                ats_list[i].rid == s_atsc_rid && ats_list[i].itag == s_atsc_itag)
+              hit = i;
+          end
+          if (hit >= 0) begin
+            if (itag_q_owner[s_atsc_itag] == hit && itag_q_release[s_atsc_itag] < 0)
               itag_q_release[s_atsc_itag] = cycle;
-            end else begin
-              itag_out[s_atsc_itag] = 1'b0;
-            end
-            ats_list[i].done = 1'b1;
+            ats_list[hit].done = 1'b1;
           end
         end
       end
@@ -870,11 +905,17 @@ module tb_cmd;
         observe(ActStore, 128'({m_aw_addr, word}), "store");
       end
 
+      // busy while anything is under way
+      checks++;
+      if ((inv_valid || fn_valid || fence_open || m_aw_valid || m_ar_valid) && !st_cmd_busy)
+        fail("not busy while a command runs");
+
       // completion count and interrupt
       checks++;
       if (st_cw_count != cw_count_model) begin
         if (st_cw_count != cw_count_model + 1) fail("completion count jumped");
         cw_count_model = st_cw_count;
+        if (write_q.size() != 0) fail("completion counted before the store response");
         observe(ActWaitDone, 128'(cw_irq), "completion");
         if (cw_irq) cw_irqs++;
       end else if (cw_irq) begin
@@ -1126,6 +1167,22 @@ module tb_cmd;
     end
     publish();
     drain();
+
+    // quick answers around a device that never answers, so that the itags
+    // come round while one is quarantined
+    cfg_ats_timeout = 32'd400;
+    prompt_max = 6;
+    late_rate = 8;
+    ring_config(6, 19'h0);
+    for (int n = 0; n < 120; n++) begin
+      put(cmd_range(`SK_OPC_INV_IOTLB, 16'($urandom_range(0, 16'h00FF)), 20'h0, 1'b1, 6'd12, 52'h0
+          ));
+      if (chance(30)) publish();
+    end
+    publish();
+    drain();
+    prompt_max = 0;
+    late_rate  = 30;
 
     // reset with invalidations outstanding, then stale completions during the first wait
     ring_config(4, 19'h0);
