@@ -294,7 +294,6 @@ module sk_evt_queue #(
     end
   end
 
-  // ring write
   // ring page: the carry out of the low page bits picks the base or the base
   // plus one, which is kept in a register because the base only changes while
   // the ring is disabled

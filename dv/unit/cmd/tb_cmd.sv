@@ -1109,6 +1109,7 @@ module tb_cmd;
     models_reset();
     repeat (cycles) @(negedge clk);
     rst_n = 1'b1;
+    schedule_atsc(cycle, 16'h0042, 5'd0);
     sw_ring.delete();
     exp_q.delete();
     exp_index = 0;
