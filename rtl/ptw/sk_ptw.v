@@ -327,10 +327,12 @@ module sk_ptw (
       give_result ? r6_res_reg[`SK_RS_STATUS_HI:`SK_RS_STATUS_LO] : `SK_ST_OK;
   assign wa_reason = contained ? `SK_PF_CONTAINED :
       give_result ? r6_res_reg[`SK_RS_REASON_HI:`SK_RS_REASON_LO] : {`SK_REASON_W{1'b0}};
-  assign wa_ppn = give_result ? r6_res_reg[`SK_RS_PPN_HI:`SK_RS_PPN_LO] : {`SK_PPN_W{1'b0}};
-  assign wa_size = give_result ? r6_res_reg[`SK_RS_SIZE_HI:`SK_RS_SIZE_LO] : `SK_PAGE_4K;
-  assign wa_r = give_result && r6_res_reg[`SK_RS_R];
-  assign wa_w = give_result && r6_res_reg[`SK_RS_W];
+  // translation fields do not wait for the containment bit, a contained answer is a fault
+  wire r6_result = (r6_kind_reg == `SK_WACK_RESULT);
+  assign wa_ppn = r6_result ? r6_res_reg[`SK_RS_PPN_HI:`SK_RS_PPN_LO] : {`SK_PPN_W{1'b0}};
+  assign wa_size = r6_result ? r6_res_reg[`SK_RS_SIZE_HI:`SK_RS_SIZE_LO] : `SK_PAGE_4K;
+  assign wa_r = r6_result && r6_res_reg[`SK_RS_R];
+  assign wa_w = r6_result && r6_res_reg[`SK_RS_W];
 
   assign alloc_en = commit_start ? decode(r6_walker_reg) : {N{1'b0}};
   assign join_own = (commit_join && r6_join_own_reg) ? decode(r6_walker_reg) : {N{1'b0}};
@@ -524,6 +526,7 @@ module sk_ptw (
   reg fl_w_reg;
   wire fl_take = fl_valid_reg && fl_ready;
   wire fl_cancel = fl_valid_reg && !fl_ready && inv_valid;
+  // nothing is loaded in a window cycle, so a fill always reaches the port fresh
   wire fl_load_now = (!fl_valid_reg || fl_take) && (|w_need_fl) && !inv_valid;
 
   sk_rr_arb #(

@@ -114,15 +114,38 @@ module sk_ptw_contain (
   reg rd_zero_reg;
   reg [`SK_RID_W-1:0] rd_rid_reg;
 
-  wire [BITS-1:0] rd_row = rd_rid_reg[`SK_RID_W-1] ? bank_rdata1 : bank_rdata0;
-  wire ram_bit = rd_row[rd_rid_reg[BIT_W-1:0]];
+  // bit select decoded a cycle early, to keep the ram output path short
+  localparam GROUPS = BITS / 8;
+  reg [GROUPS-1:0] rd_group_reg;
+  reg [       7:0] rd_member_reg;
+
+  function pick_bit;
+    input [BITS-1:0] row;
+    input [GROUPS-1:0] group;
+    input [7:0] member;
+    integer k;
+    reg [GROUPS-1:0] hits;
+    begin
+      for (k = 0; k < GROUPS; k = k + 1) begin
+        hits[k] = |(row[k*8+:8] & member);
+      end
+      pick_bit = |(hits & group);
+    end
+  endfunction
+
+  wire ram_bit = rd_rid_reg[`SK_RID_W-1] ? pick_bit(
+      bank_rdata1, rd_group_reg, rd_member_reg
+  ) : pick_bit(
+      bank_rdata0, rd_group_reg, rd_member_reg
+  );
+  wire pw_bit = pick_bit(pw_data_reg, rd_group_reg, rd_member_reg);
   wire op_hit = op_valid_reg && (op_rid_reg == rd_rid_reg);
-  wire             pw_hit = pw_valid_reg && (pw_bank_reg == rd_rid_reg[`SK_RID_W-1]) &&
+  wire pw_hit = pw_valid_reg && (pw_bank_reg == rd_rid_reg[`SK_RID_W-1]) &&
       (pw_row_reg == rd_rid_reg[`SK_RID_W-2:BIT_W]);
 
   assign rd_stolen = rd_en && !sweep_reg && !rd_go;
   assign rd_contained = rd_valid_reg && (op_hit ? op_set_reg :
-      pw_hit ? pw_data_reg[rd_rid_reg[BIT_W-1:0]] : (!rd_zero_reg && ram_bit));
+      pw_hit ? pw_bit : (!rd_zero_reg && ram_bit));
 
   // op row, read one cycle before
   wire [BITS-1:0] op_row = op_rid_reg[`SK_RID_W-1] ? bank_rdata1 : bank_rdata0;
@@ -133,51 +156,64 @@ module sk_ptw_contain (
   end
 
   // counter table
-  reg     [      ENTRIES-1:0] ent_valid_reg;
-  reg     [      ENTRIES-1:0] ent_flag_reg;
-  reg     [    `SK_RID_W-1:0] ent_rid_reg   [0:ENTRIES-1];
-  reg     [`SK_PTW_OWN_W-1:0] ent_pend_reg  [0:ENTRIES-1];
-  reg     [      COUNT_W-1:0] ent_fault_reg [0:ENTRIES-1];
-  reg     [      ENTRY_W-1:0] victim_reg;
+  reg [ENTRIES-1:0] ent_valid_reg;
+  reg [ENTRIES-1:0] ent_flag_reg;
+  reg [`SK_RID_W-1:0] ent_rid_reg[0:ENTRIES-1];
+  reg [`SK_PTW_OWN_W-1:0] ent_pend_reg[0:ENTRIES-1];
+  reg [COUNT_W-1:0] ent_fault_reg[0:ENTRIES-1];
+  reg [ENTRY_W-1:0] victim_reg;
 
-  reg                         a_valid_reg;
-  reg     [    `SK_RID_W-1:0] a_rid_reg;
-  reg                         a_inc_reg;
-  reg                         a_dec_reg;
-  reg                         b_valid_reg;
-  reg     [    `SK_RID_W-1:0] b_rid_reg;
-  reg     [`SK_PTW_OWN_W-1:0] b_slots_reg;
-  reg                         b_fault_reg;
-  reg                         b_ok_reg;
+  reg a_valid_reg;
+  reg [`SK_RID_W-1:0] a_rid_reg;
+  reg a_inc_reg;
+  reg a_dec_reg;
+  reg b_valid_reg;
+  reg [`SK_RID_W-1:0] b_rid_reg;
+  reg [`SK_PTW_OWN_W-1:0] b_slots_reg;
+  reg b_fault_reg;
+  reg b_ok_reg;
 
-  reg     [      ENTRIES-1:0] hit_a;
-  reg     [      ENTRIES-1:0] hit_b;
-  reg     [      ENTRIES-1:0] hit_clr;
-  reg     [      ENTRIES-1:0] cand;
-  integer                     i;
+  reg [ENTRIES-1:0] hit_a_reg;
+  reg [ENTRIES-1:0] hit_b_reg;
+  reg [ENTRIES-1:0] cand_reg;
+  reg [ENTRIES-1:0] hit_clr;
+  reg [ENTRIES-1:0] cand;
+  reg [ENTRIES-1:0] alloc_now;
+  reg [ENTRIES-1:0] hit_a_in;
+  reg [ENTRIES-1:0] hit_b_in;
+  integer i;
 
+  wire [ENTRIES-1:0] hit_a = hit_a_reg & {ENTRIES{a_valid_reg}};
+  wire [ENTRIES-1:0] hit_b = hit_b_reg & {ENTRIES{b_valid_reg}};
+  wire new_a = a_valid_reg && a_inc_reg && !(|hit_a);
+  wire same_ab = b_valid_reg && (a_rid_reg == b_rid_reg);
+  wire new_b = b_valid_reg && b_fault_reg && !(|hit_b) && !(new_a && same_ab);
+  wire [ENTRY_W-1:0] victim_a = victim_reg;
+  wire [ENTRY_W-1:0] victim_b = victim_reg + {{(ENTRY_W - 1) {1'b0}}, new_a};
+
+  // events are matched a cycle ahead, against the table as this cycle leaves it
   always @(*) begin
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      hit_a[i] = a_valid_reg && ent_valid_reg[i] && (ent_rid_reg[i] == a_rid_reg);
-      hit_b[i] = b_valid_reg && ent_valid_reg[i] && (ent_rid_reg[i] == b_rid_reg);
+      alloc_now[i] = (new_a && (victim_a == i[ENTRY_W-1:0])) ||
+          (new_b && (victim_b == i[ENTRY_W-1:0]));
+      hit_a_in[i] = alloc_now[i] ?
+          ((new_a && (victim_a == i[ENTRY_W-1:0])) ? (a_rid_reg == ev_a_rid) : (b_rid_reg == ev_a_rid)) :
+          (ent_valid_reg[i] && (ent_rid_reg[i] == ev_a_rid));
+      hit_b_in[i] = alloc_now[i] ?
+          ((new_a && (victim_a == i[ENTRY_W-1:0])) ? (a_rid_reg == ev_b_rid) : (b_rid_reg == ev_b_rid)) :
+          (ent_valid_reg[i] && (ent_rid_reg[i] == ev_b_rid));
       hit_clr[i] = ent_valid_reg[i] && (ent_rid_reg[i] == clr_rid);
       cand[i] = ent_valid_reg[i] && !ent_flag_reg[i] && (cfg_thresh != {`SK_REASON_W{1'b0}}) &&
           (ent_fault_reg[i] >= cfg_thresh) && (ent_pend_reg[i] >= PEND_MIN);
     end
   end
 
-  wire               new_a = a_valid_reg && a_inc_reg && !(|hit_a);
-  wire               same_ab = b_valid_reg && (a_rid_reg == b_rid_reg);
-  wire               new_b = b_valid_reg && b_fault_reg && !(|hit_b) && !(new_a && same_ab);
-  wire [ENTRY_W-1:0] victim_a = victim_reg;
-  wire [ENTRY_W-1:0] victim_b = victim_reg + {{(ENTRY_W - 1) {1'b0}}, new_a};
-
-  // lowest candidate
-  reg  [ENTRY_W-1:0] cand_idx;
+  // lowest candidate, from the registered comparison
+  reg [ENTRY_W-1:0] cand_idx;
   always @(*) begin
     cand_idx = {ENTRY_W{1'b0}};
     for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
-      if (cand[i]) begin
+      if (cand_reg[i]) begin
         cand_idx = i[ENTRY_W-1:0];
       end
     end
@@ -185,7 +221,7 @@ module sk_ptw_contain (
 
   wire op_free = !op_valid_reg;
   wire take_clr = clr_req && op_free;
-  wire take_set = (|cand) && op_free && !clr_req;
+  wire take_set = (|cand_reg) && op_free && !clr_req;
 
   function [`SK_PTW_OWN_W-1:0] pend_next;
     input [`SK_PTW_OWN_W-1:0] pend;
@@ -236,6 +272,19 @@ module sk_ptw_contain (
   end
 
   always @(posedge clk) begin
+    if (!rst_n) begin
+      cand_reg <= {ENTRIES{1'b0}};
+    end else begin
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        cand_reg[i] <= cand[i] && !alloc_now[i] && !(take_clr && hit_clr[i]) &&
+            !(take_set && (cand_idx == i[ENTRY_W-1:0]));
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    hit_a_reg <= hit_a_in;
+    hit_b_reg <= hit_b_in;
     a_rid_reg <= ev_a_rid;
     a_inc_reg <= ev_a_inc;
     a_dec_reg <= ev_a_dec;
@@ -349,7 +398,9 @@ module sk_ptw_contain (
   end
 
   always @(posedge clk) begin
-    rd_rid_reg  <= rd_rid;
+    rd_rid_reg <= rd_rid;
+    rd_group_reg <= {{(GROUPS - 1) {1'b0}}, 1'b1} << rd_rid[BIT_W-1:3];
+    rd_member_reg <= 8'd1 << rd_rid[2:0];
     rd_zero_reg <= sweep_reg || !rd_go;
     if (take_clr) begin
       op_set_reg <= 1'b0;

@@ -210,21 +210,30 @@ module sk_ptw_engine (
 
   assign eng_pick = grant;
 
-  reg                   e1_valid_reg;
-  reg [  `SK_PTW_N-1:0] e1_walker_reg;
-  reg [   `SK_PG_W-1:0] e1_pg_reg;
-  reg [ `SK_MODE_W-1:0] e1_mode_reg;
-  reg [  `SK_DOM_W-1:0] e1_domain_reg;
+  // address under translation and depth of the stage in progress
+  wire sel_s2 = (sel_pg[`SK_PG_STAGE] == `SK_PTW_S2);
+  wire [`SK_VPN_W-1:0] sel_ia =
+      (sel_s2 && (sel_pg[`SK_PG_JOB_HI:`SK_PG_JOB_LO] != `SK_PTW_JOB_MAIN)) ?
+      {{PAD_W{1'b0}}, sel_pg[`SK_PG_GPA_HI:`SK_PG_GPA_LO]} : sel_vpn;
+  wire [`SK_DEPTH_W-1:0] sel_depth = sel_s2 ? sel_s2_depth : sel_s1_depth;
+  wire sel_table_job = sel_s2 && (sel_pg[`SK_PG_JOB_HI:`SK_PG_JOB_LO] == `SK_PTW_JOB_TABLE);
+
+  reg e1_valid_reg;
+  reg [`SK_PTW_N-1:0] e1_walker_reg;
+  reg [`SK_PG_W-1:0] e1_pg_reg;
+  reg [`SK_MODE_W-1:0] e1_mode_reg;
+  reg [`SK_DOM_W-1:0] e1_domain_reg;
   reg [`SK_PASID_W-1:0] e1_pasid_reg;
-  reg [  `SK_VPN_W-1:0] e1_vpn_reg;
-  reg [  `SK_RID_W-1:0] e1_rid_reg;
-  reg [  `SK_PPN_W-1:0] e1_s2_root_reg;
-  reg [`SK_DEPTH_W-1:0] e1_s2_depth_reg;
-  reg [  `SK_PPN_W-1:0] e1_s1_root_reg;
-  reg [`SK_DEPTH_W-1:0] e1_s1_depth_reg;
-  reg [  `SK_PTE_W-1:0] e1_entry_reg;
-  reg [            1:0] e1_resp_reg;
-  reg                   e1_stale_reg;
+  reg [`SK_VPN_W-1:0] e1_vpn_reg;
+  reg [`SK_RID_W-1:0] e1_rid_reg;
+  reg [`SK_PPN_W-1:0] e1_s2_root_reg;
+  reg [`SK_PPN_W-1:0] e1_s1_root_reg;
+  reg [`SK_PTE_W-1:0] e1_entry_reg;
+  reg [1:0] e1_resp_reg;
+  reg e1_stale_reg;
+  reg [`SK_VPN_W-1:0] e1_ia_reg;
+  reg [`SK_DEPTH_W-1:0] e1_depth_reg;
+  reg e1_table_job_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -244,12 +253,13 @@ module sk_ptw_engine (
     e1_vpn_reg <= sel_vpn;
     e1_rid_reg <= sel_rid;
     e1_s2_root_reg <= sel_s2_root;
-    e1_s2_depth_reg <= sel_s2_depth;
     e1_s1_root_reg <= sel_s1_root;
-    e1_s1_depth_reg <= sel_s1_depth;
     e1_entry_reg <= sel_entry;
     e1_resp_reg <= sel_resp;
     e1_stale_reg <= sel_stale | inv_valid;
+    e1_ia_reg <= sel_ia;
+    e1_depth_reg <= sel_depth;
+    e1_table_job_reg <= sel_table_job;
   end
 
   // decode
@@ -259,7 +269,6 @@ module sk_ptw_engine (
   wire [`SK_LEVEL_W-1:0] level = e1_pg_reg[`SK_PG_LEVEL_HI:`SK_PG_LEVEL_LO];
   wire acc_r = e1_pg_reg[`SK_PG_ACC_R];
   wire acc_w = e1_pg_reg[`SK_PG_ACC_W];
-  wire [`SK_PPN_W-1:0] gpa = e1_pg_reg[`SK_PG_GPA_HI:`SK_PG_GPA_LO];
   wire [`SK_LEVEL_W-1:0] s1_level = e1_pg_reg[`SK_PG_S1_LEVEL_HI:`SK_PG_S1_LEVEL_LO];
   wire s1_r = e1_pg_reg[`SK_PG_S1_R];
   wire s1_w = e1_pg_reg[`SK_PG_S1_W];
@@ -269,10 +278,9 @@ module sk_ptw_engine (
 
   wire nested = (e1_mode_reg == `SK_MODE_NESTED);
   wire nest_tag = nested && (stage == `SK_PTW_S1);
-  wire [`SK_DEPTH_W-1:0] depth = (stage == `SK_PTW_S2) ? e1_s2_depth_reg : e1_s1_depth_reg;
+  wire [`SK_DEPTH_W-1:0] depth = e1_depth_reg;
   wire [`SK_PASID_W-1:0] pasid_tag = (stage == `SK_PTW_S2) ? {`SK_PASID_W{1'b0}} : e1_pasid_reg;
-  wire [    `SK_VPN_W-1:0] ia =
-      ((stage == `SK_PTW_S2) && (job != `SK_PTW_JOB_MAIN)) ? {{PAD_W{1'b0}}, gpa} : e1_vpn_reg;
+  wire [`SK_VPN_W-1:0] ia = e1_ia_reg;
   wire [`SK_REASON_W-1:0] stage_flag = (stage == `SK_PTW_S2) ? `SK_PF_STAGE2 : 8'h00;
 
   // probe
@@ -330,26 +338,30 @@ module sk_ptw_engine (
 
   // outcome other than a walk-cache hit
   reg [`SK_PTW_NEXT_W-1:0] alt_next;
-  reg [      `SK_PG_W-1:0] alt_pg;
-  reg [  `SK_RS_W_ALL-1:0] alt_res;
-  reg                      fill_want;
-  reg [        HASH_W-1:0] fill_idx;
-  reg [         TAG_W-1:0] fill_tag;
-  reg [     `SK_PPN_W-1:0] fill_ppn;
-  reg                      fill_r;
-  reg                      fill_w;
-  reg                      upd_want;
+  reg [`SK_PG_W-1:0] alt_pg;
+  reg [`SK_RS_W_ALL-1:0] alt_res;
+  reg fill_want;
+
+  // walk-cache fill: the next table of this stage, or for a translated stage-1 pointer the
+  // stage-1 entry that now holds its system physical page
+  wire f_table = e1_table_job_reg && pte_leaf;
+  wire [`SK_LEVEL_W-1:0] f_level = f_table ? s1_level : next_level;
+  wire [`SK_VPN_W-1:0] f_ia = f_table ? e1_vpn_reg : ia;
+  wire f_stage = f_table ? `SK_PTW_S1 : stage;
+  wire f_nest = f_table || nest_tag;
+  wire [`SK_PASID_W-1:0] f_pasid = f_table ? e1_pasid_reg : pasid_tag;
+  wire [HASH_W-1:0] fill_idx = wc_hash(f_stage, f_level, e1_domain_reg, f_pasid, f_ia);
+  wire [TAG_W-1:0] fill_tag = wc_tag(f_nest, f_stage, f_level, e1_domain_reg, f_pasid, f_ia);
+  wire [`SK_PPN_W-1:0] fill_ppn = f_table ? leaf_ppn : pte_addr;
+  wire fill_r = f_table ? s1_r : new_r;
+  wire fill_w = f_table ? s1_w : new_w;
+  reg upd_want;
 
   always @(*) begin
     alt_next = `SK_PTW_NEXT_DONE;
     alt_pg = e1_pg_reg;
     alt_res = fault_res(`SK_ST_PAGE_FAULT, `SK_PF_HIGH_BITS | stage_flag);
     fill_want = 1'b0;
-    fill_idx = wc_hash(stage, next_level, e1_domain_reg, pasid_tag, ia);
-    fill_tag = wc_tag(nest_tag, stage, next_level, e1_domain_reg, pasid_tag, ia);
-    fill_ppn = pte_addr;
-    fill_r = new_r;
-    fill_w = new_w;
     upd_want = 1'b0;
 
     if (step == `SK_PTW_STEP_PROBE) begin
@@ -415,11 +427,6 @@ module sk_ptw_engine (
             upd_want = 1'b1;
           end else begin
             fill_want = 1'b1;
-            fill_idx = wc_hash(`SK_PTW_S1, s1_level, e1_domain_reg, e1_pasid_reg, e1_vpn_reg);
-            fill_tag = wc_tag(1'b1, `SK_PTW_S1, s1_level, e1_domain_reg, e1_pasid_reg, e1_vpn_reg);
-            fill_ppn = leaf_ppn;
-            fill_r = s1_r;
-            fill_w = s1_w;
           end
         end
       end

@@ -1032,36 +1032,40 @@ module tb_ptw;
 
   // fault containment of one requester, others keep their walks
   task automatic phase_contain();
+    int faulty;
+    int joiner;
     bit [51:0] vpn;
     bit [51:0] shared;
     int seen;
     $display("phase: fault containment");
+    faulty = 16'h8270;
+    joiner = 16'h8271;
     add_domain(170, 3);
-    add_rid(270, 170, `SK_MODE_S2);
-    add_rid(271, 170, `SK_MODE_S2);
+    add_rid(faulty, 170, `SK_MODE_S2);
+    add_rid(joiner, 170, `SK_MODE_S2);
     cfg_contain_thresh <= 8'd4;
     u_mem.lat_min = 60;
     u_mem.lat_max = 120;
-    // rid 270 faults on every page but one, whose walk rid 271 joins
+    // the first rid faults on every page but one, whose walk the second rid joins
     shared = 52'h0_0000_0000_1000;
     build_plain(dom_root[170], 3, shared, 0, 0);
-    push_req(270, 0, shared);
-    for (int n = 0; n < 6; n++) push_req(271, 0, shared);
+    push_req(faulty, 0, shared);
+    for (int n = 0; n < 6; n++) push_req(joiner, 0, shared);
     for (int n = 0; n < 40; n++) begin
       vpn = {25'h0, 9'(n + 10), 18'h0};
-      push_req(270, 0, vpn);
+      push_req(faulty, 0, vpn);
     end
     wait_idle(100000, "contain");
-    if (!contained_now.exists(270)) fail("faulting rid 270 was not contained");
-    if (contained_ever.exists(271)) fail("rid 271 contained");
+    if (!contained_now.exists(faulty)) fail("faulting rid was not contained");
+    if (contained_ever.exists(joiner)) fail("joining rid contained");
     seen = stat_kind[`SK_WACK_CONTAINED];
-    for (int n = 0; n < 5; n++) push_req(270, 0, {25'h0, 9'(n + 60), 18'h0});
+    for (int n = 0; n < 5; n++) push_req(faulty, 0, {25'h0, 9'(n + 60), 18'h0});
     wait_idle(20000, "contained answers");
     if (stat_kind[`SK_WACK_CONTAINED] < seen + 5) fail("contained rid still walks");
-    invalidate(`SK_INV_DEVICE, 270, 3);
+    invalidate(`SK_INV_DEVICE, faulty, 3);
     cfg_contain_thresh <= 8'd0;
     seen = stat_kind[`SK_WACK_CONTAINED];
-    for (int n = 0; n < 5; n++) push_req(270, 0, {25'h0, 9'(n + 60), 18'h0});
+    for (int n = 0; n < 5; n++) push_req(faulty, 0, {25'h0, 9'(n + 60), 18'h0});
     wait_idle(20000, "after release");
     if (stat_kind[`SK_WACK_CONTAINED] != seen) fail("containment not cleared by the invalidation");
     u_mem.lat_min = 2;
@@ -1073,6 +1077,7 @@ module tb_ptw;
     int rids[$];
     $display("phase: random traffic");
     foreach (rid_cfg[r]) if (r < 260 && r != 250 && r != 251) rids.push_back(r);
+    fl_ready_pct  = 30;
     release_pct   = 5;
     issue_gap_pct = 30;
     for (int n = 0; n < count; n++) begin
@@ -1099,6 +1104,24 @@ module tb_ptw;
     wait_idle(400000, "random");
     release_pct   = 0;
     issue_gap_pct = 0;
+  endtask
+
+  // more requesters than counter entries, half of them in the upper bank
+  task automatic phase_many_rids();
+    $display("phase: many requesters");
+    add_domain(190, 2);
+    for (int n = 0; n < 80; n++) add_rid(((n % 2) ? 16'h9000 : 16'h1900) + n, 190, `SK_MODE_S2);
+    cfg_contain_thresh <= 8'd200;
+    for (int round = 0; round < 4; round++) begin
+      for (int n = 0; n < 80; n++) begin
+        bit [51:0] vpn;
+        vpn = random_vpn(2);
+        if (n % 3 == 0) build_for(((n % 2) ? 16'h9000 : 16'h1900) + n, 0, vpn, 0);
+        push_req(((n % 2) ? 16'h9000 : 16'h1900) + n, 0, vpn);
+      end
+    end
+    wait_idle(100000, "many requesters");
+    cfg_contain_thresh <= 8'd0;
   endtask
 
   // reset with walks in flight, then a walk in the first cycle after it
@@ -1142,6 +1165,7 @@ module tb_ptw;
     phase_deepest();
     phase_contain();
     phase_random(600);
+    phase_many_rids();
     phase_reset();
 
     $display("walks %0d, answers start %0d join %0d wait %0d result %0d contained %0d", stat_walks,
