@@ -347,7 +347,9 @@ module tb_evt;
         if (after.aw_data[32*cfg_msi_addr[3:2]+:32] !== cfg_msi_data) fail("message data");
         if (pending_m == 0) fail("message with no cause pending");
         else pending_m = pending_m & (pending_m - 4'd1);
-        if (halt_watch && !halt_written && cfg_irq_en == (4'd1 << `SK_IRQ_HALTED))
+        // the message may go early only while logging is stopped
+        if (halt_watch && !halt_written && cfg_irq_en == (4'd1 << `SK_IRQ_HALTED) &&
+            !error_m && !rewind_m)
           fail("halted message before the halting event was written");
         msis++;
       end
@@ -669,7 +671,8 @@ module tb_evt;
     stimulus_on = 1'b0;
     inject_clr  = 4'hF;
     repeat (2) @(negedge clk);
-    while (queue_m.size() > Depth - 3) @(negedge clk);
+    err_line.delete();
+    while (queue_m.size() > Depth - 3 || st_evt_error) @(negedge clk);
     halt_watch = 1'b1;
     halt_written = 1'b0;
     inject1 = random_event();
