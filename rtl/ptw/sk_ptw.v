@@ -239,15 +239,14 @@ module sk_ptw (
     end
   end
 
-  wire [N-1:0] start_pending = (r6_valid_reg && (r6_kind_reg == `SK_WACK_START) && !r6_rsv_reg) ?
-      decode(
-      r6_walker_reg
-  ) : {N{1'b0}};
+  wire [N-1:0] r6_walker_bit = decode(r6_walker_reg);
+  wire [N-1:0] start_pending =
+      (r6_valid_reg && (r6_kind_reg == `SK_WACK_START) && !r6_rsv_reg) ? r6_walker_bit : {N{1'b0}};
   // a walker started in the answer cycle is not active yet but already takes joins
   wire pend_key_eq = (r6_domain_reg == wr_domain) && (r6_pasid_reg == wr_pasid) &&
       (r6_vpn_reg == wr_vpn) && (r6_mode_reg == wr_mode);
   wire pend_join = commit_start && !r6_stale_reg && !inv_valid && !alloc_cut && pend_key_eq;
-  wire [N-1:0] pend_walker = pend_join ? decode(r6_walker_reg) : {N{1'b0}};
+  wire [N-1:0] pend_walker = pend_join ? r6_walker_bit : {N{1'b0}};
   wire [N-1:0] join_hit = ((key_eq & w_joinable) | pend_walker) & {N{!wr_stale}};
   wire [N-1:0] res_hit = key_eq & w_holding & {N{!wr_stale}};
   wire [N-1:0] free_avail = w_free & ~start_pending;
@@ -318,7 +317,6 @@ module sk_ptw (
   end
 
   // answer
-
   assign wa_valid = r6_valid_reg;
   assign wa_slot = r6_slot_reg;
   assign wa_kind = final_kind;
@@ -334,13 +332,12 @@ module sk_ptw (
   assign wa_r = r6_result && r6_res_reg[`SK_RS_R];
   assign wa_w = r6_result && r6_res_reg[`SK_RS_W];
 
-  assign alloc_en = commit_start ? decode(r6_walker_reg) : {N{1'b0}};
-  assign join_own = (commit_join && r6_join_own_reg) ? decode(r6_walker_reg) : {N{1'b0}};
-  assign release_en = (wr_rsv_release ? decode(
-      wr_rsv_walker
-  ) : {N{1'b0}}) | (drop_rsv ? decode(
-      r6_rsv_walker_reg
-  ) : {N{1'b0}});
+  wire [N-1:0] release_now = wr_rsv_release ? decode(wr_rsv_walker) : {N{1'b0}};
+  wire [N-1:0] release_late = drop_rsv ? decode(r6_rsv_walker_reg) : {N{1'b0}};
+
+  assign alloc_en   = commit_start ? r6_walker_bit : {N{1'b0}};
+  assign join_own   = (commit_join && r6_join_own_reg) ? r6_walker_bit : {N{1'b0}};
+  assign release_en = release_now | release_late;
 
   // reservation for the oldest waiting miss
   reg wf_last_reg;

@@ -333,13 +333,13 @@ module sk_ptw_walker (
 
     if (pc_rsp_en && state_reg == CTX_WAIT && !ctx_ok) begin
       res_reg <= ctx_res;
-    end else if (rd_ret && cut_reg) begin
+    end else if (state_reg == READ_WAIT && rd_ret && cut_reg) begin
       res_reg <= cut_res;
     end else if (wb_en) begin
       res_reg <= wb_res;
     end
 
-    if (rd_ret) begin
+    if (state_reg == READ_WAIT && rd_ret) begin
       entry_reg <= rd_entry;
       resp_reg  <= rd_resp;
     end

@@ -330,7 +330,6 @@ module tb_ptw;
   bit       hold_wr = 0;
   bit       st_seen_valid = 0;
   int       st_seen_rid = 0;
-  bit       trace = 0;
 
   function automatic void fail(string msg);
     errors++;
@@ -420,8 +419,6 @@ module tb_ptw;
     s = wa_slot;
     w = wa_walker;
     stat_kind[wa_kind]++;
-    if (trace)
-      $display("%0d: slot %0d rid %0d kind %0d walker %0d", cycle, s, slots[s].rid, wa_kind, w);
     if (slots[s].state != S_ASK) fail($sformatf("answer for slot %0d not asking", s));
     if (slots[s].stale && (wa_kind == `SK_WACK_JOIN || wa_kind == `SK_WACK_RESULT)) begin
       fail($sformatf("stale request of slot %0d took kind %0d", s, wa_kind));
@@ -516,6 +513,10 @@ module tb_ptw;
         fail($sformatf(
              "walker %0d made %0d reads, the reference %0d", w, wk[w].reads, wk[w].exp_reads));
       end
+      if (expect_exact_reads)
+        $display(
+            "deepest walk: %0d reads, %0d without the walk cache", wk[w].reads, wk[w].exp_reads
+        );
       if (expect_exact_reads && wk[w].exp_reads != 48) begin
         fail($sformatf("the deepest image needs %0d reads, not 48", wk[w].exp_reads));
       end
@@ -996,12 +997,10 @@ module tb_ptw;
       u_mem.lat_min = 40;
       u_mem.lat_max = 60;
       joins = stat_kind[`SK_WACK_JOIN];
-      trace = 1;
       push_req(250, 0, vpn);
       push_req(251, 0, vpn);
       push_req(250, 0, vpn);
       wait_idle(20000, "shared error");
-      trace = 0;
       if (stat_kind[`SK_WACK_JOIN] != joins + 2) fail("the three requests did not share one walk");
       slverr.delete(addr >> 4);
     end

@@ -405,7 +405,9 @@ package tb_ptw_pkg;
       spa   = deep_s2(s2_root, s2_depth, table_gpa);
       index = index_of(ia, level);
       if (!entry_exists(spa, index)) begin
-        next = (level == 1) ? random_page(1) : new_gpa_table();
+        // tables in distinct stage-2 level-5 slots, so stage-2 walks share only the top table
+        next = (level == 1) ?
+            random_page(1) : ((40'(level + 8) << 36) | (new_gpa_table() & 40'h0F_FFFF_FFFF));
         write_entry(spa, index, make_entry(1, 1, 1, level - 1, next));
       end
       e = read_entry(spa, index, err);
