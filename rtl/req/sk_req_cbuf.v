@@ -19,16 +19,18 @@ module sk_req_cbuf (
     output wire [`SK_CBUF_W-1:0] crel_buf
 );
 
-  reg  [`SK_CBUFS-1:0] held_reg;
-  reg  [`SK_RID_W-1:0] rid_reg  [0:`SK_CBUFS-1];
+  reg [`SK_CBUFS-1:0] held_reg;
+  reg [`SK_RID_W-1:0] rid_reg[0:`SK_CBUFS-1];
 
   // a buffer is held while a miss of its rid could still merge into it,
   // which is the case for a miss in cycle 5 or one being acknowledged
   wire [`SK_CBUFS-1:0] free_now;
+  wire [`SK_CBUFS-1:0] accept_set;
   genvar b;
   generate
     for (b = 0; b < `SK_CBUFS; b = b + 1) begin : g_buf
       wire accept_now = cm_ack_valid && cm_ack_accept && cm_ack_buf == b;
+      assign accept_set[b] = accept_now;
       wire merge_pending = (cm_valid && cm_rid == rid_reg[b]) ||
           (cm_sent_last && cm_rid_last == rid_reg[b]);
       assign free_now[b] = held_reg[b] && !slot_users[b] && !pipe_users[b] && !merge_pending;
@@ -53,7 +55,6 @@ module sk_req_cbuf (
     end
   end
 
-  wire [`SK_CBUFS-1:0] accept_set = {{(`SK_CBUFS - 1) {1'b0}}, cm_ack_valid && cm_ack_accept} << cm_ack_buf;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -94,7 +94,13 @@ module sk_req_entry (
   assign alloc_slot   = alloc_slot_reg;
 
   // next free slot, skipping the one taken now
-  wire [ `SK_SLOTS-1:0] taken = {{(`SK_SLOTS - 1) {1'b0}}, req_go} << alloc_slot_reg;
+  reg [`SK_SLOTS-1:0] taken;
+  integer k;
+  always @(*) begin
+    for (k = 0; k < `SK_SLOTS; k = k + 1) begin
+      taken[k] = req_go && alloc_slot_reg == k[`SK_SLOT_W-1:0];
+    end
+  end
   wire [ `SK_SLOTS-1:0] free_left = free_vec & ~taken;
   wire [ `SK_SLOTS-1:0] free_first = free_left & ~(free_left - 1'b1);
   wire [`SK_SLOT_W-1:0] free_slot;

@@ -526,7 +526,14 @@ module sk_req_pipe (
 
   wire rsv_here = p5_valid_reg && p5_rsv_valid_reg;
   wire spare_release = !rsv_here && (|spare_reg);
-  wire [`SK_WALKERS-1:0] spare_add = {{(`SK_WALKERS - 1) {1'b0}}, wf_valid && !ww_any} << wf_walker;
+  wire spare_hit = wf_valid && !ww_any;
+  reg [`SK_WALKERS-1:0] spare_add;
+  integer w;
+  always @(*) begin
+    for (w = 0; w < `SK_WALKERS; w = w + 1) begin
+      spare_add[w] = spare_hit && wf_walker == w[`SK_WALKER_W-1:0];
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -175,7 +175,14 @@ module sk_req_table #(
 
   // stream link
   wire [`SK_SLOT_W-1:0] link_pred;
-  wire link_wait = |(link_found & ~st_queued & ~({{(N - 1) {1'b0}}, push_valid} << push_slot));
+  reg [N-1:0] pushed;
+  integer k;
+  always @(*) begin
+    for (k = 0; k < N; k = k + 1) begin
+      pushed[k] = push_valid && push_slot == k[`SK_SLOT_W-1:0];
+    end
+  end
+  wire link_wait = |(link_found & ~st_queued & ~pushed);
 
   sk_req_encode u_link_encode (
       .onehot(link_found),
