@@ -318,6 +318,7 @@ module tb_ptw;
   bit       expect_exact_reads = 0;
   int       inv_dones = 0;
   int       stat_kind              [      8];
+  int       stat_status            [      8];
   int       stat_walks = 0;
   int       stat_max_reads = 0;
   int       stat_rewait = 0;
@@ -388,6 +389,7 @@ module tb_ptw;
 
   function automatic void finish_slot(int s, result_t got, string how);
     checks++;
+    stat_status[got.status]++;
     if (!same_result(got, slots[s].exp)) begin
       fail($sformatf(
            "slot %0d rid %0d vpn %h %s: got %s expected %s",
@@ -1074,9 +1076,11 @@ module tb_ptw;
   // random traffic with invalidations, read errors, releases and stale requests
   task automatic phase_random(int count);
     int rids[$];
+    longint unsigned keys[$];
+    longint unsigned errored[$];
     $display("phase: random traffic");
     foreach (rid_cfg[r]) if (r < 260 && r != 250 && r != 251) rids.push_back(r);
-    fl_ready_pct  = 30;
+    fl_ready_pct  = 10;
     release_pct   = 5;
     issue_gap_pct = 30;
     for (int n = 0; n < count; n++) begin
@@ -1095,12 +1099,22 @@ module tb_ptw;
       push_req(rid, pasid, vpn, ($urandom % 20) == 0);
       if (($urandom % 3) == 0) push_req(rid, pasid, vpn);
     end
+    // a few table beats answer with an error
+    foreach (mem[key]) keys.push_back(key);
+    for (int n = 0; n < 12; n++) begin
+      longint unsigned key;
+      key = keys[$urandom%keys.size()];
+      slverr[key>>1] = 1;
+      errored.push_back(key >> 1);
+    end
     for (int n = 0; n < 10; n++) begin
       repeat (200 + $urandom % 300) @(posedge clk);
       invalidate(($urandom % 2) ? `SK_INV_PAGES : `SK_INV_DEVICE, 200 + ($urandom % 40),
                  1 + $urandom % 20);
     end
     wait_idle(400000, "random");
+    foreach (errored[n]) slverr.delete(errored[n]);
+    fl_ready_pct  = 70;
     release_pct   = 0;
     issue_gap_pct = 0;
   endtask
@@ -1170,6 +1184,9 @@ module tb_ptw;
     $display("walks %0d, answers start %0d join %0d wait %0d result %0d contained %0d", stat_walks,
              stat_kind[`SK_WACK_START], stat_kind[`SK_WACK_JOIN], stat_kind[`SK_WACK_WAIT],
              stat_kind[`SK_WACK_RESULT], stat_kind[`SK_WACK_CONTAINED]);
+    $display("results ok %0d page fault %0d table error %0d context error %0d",
+             stat_status[`SK_ST_OK], stat_status[`SK_ST_PAGE_FAULT],
+             stat_status[`SK_ST_PT_HW_ERROR], stat_status[`SK_ST_INVALID_DTE]);
     $display("most reads in one walk %0d, cut deliveries %0d, checks %0d", stat_max_reads,
              stat_rewait, checks);
     if (errors == 0) $display("%0d passed, 0 failed", checks);
