@@ -39,7 +39,10 @@ module sk_ptw_sva (
     input logic [`SK_PTW_N-1:0] w_need_dl,
     input logic [`SK_PTW_N-1:0] alloc_en,
     input logic [`SK_PTW_N-1:0] reserve_en,
-    input logic [`SK_PTW_N*`SK_PTW_READS_W-1:0] w_reads
+    input logic [`SK_PTW_N*`SK_PTW_READS_W-1:0] w_reads,
+    input logic [`SK_PTW_N-1:0] w_stale,
+    input logic mr_valid,
+    input logic [`SK_AXI_ID_W-1:0] mr_id
 );
 
   default clocking cb @(posedge clk);
@@ -106,6 +109,23 @@ module sk_ptw_sva (
   assert property (inv_done |-> $past(inv_valid));
   a_done_once :
   assert property (inv_done |=> !inv_done);
+
+  // a fill never comes from a stale walker
+  a_fill_fresh :
+  assert property (fl_valid |-> !w_stale[fl_walker]);
+
+  // one table read outstanding per walker
+  logic [`SK_PTW_N-1:0] reading;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reading <= '0;
+    end else begin
+      if (m_ar_valid && m_ar_ready) reading[m_ar_id[`SK_WALKER_W-1:0]] <= 1'b1;
+      if (mr_valid && mr_id < `SK_PTW_N) reading[mr_id[`SK_WALKER_W-1:0]] <= 1'b0;
+    end
+  end
+  a_one_read :
+  assert property (m_ar_valid && m_ar_ready |-> !reading[m_ar_id[`SK_WALKER_W-1:0]]);
 
   // levels fall in each stage, so no walk passes 48 reads
   genvar g;
