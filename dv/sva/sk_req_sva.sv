@@ -52,8 +52,6 @@ module sk_req_sva (
     input wire                 pop_valid,
     input wire [`SK_SLOT_W-1:0] pop_slot,
     input wire [`SK_SLOTS-1:0] pred_wait_vec,
-    input wire [`SK_SLOTS-1:0] ev_grant,
-    input wire [`SK_SLOTS-1:0] ev_pend_vec,
     input wire                 r3_valid,
     input wire [`SK_SLOT_W-1:0] r3_slot,
     input wire                 r5_valid,
@@ -116,8 +114,6 @@ module sk_req_sva (
   // selects are one-hot, a slot is pushed once and popped after its push
   a_replay_onehot : assert property ($onehot0(replay_sel));
   a_grant_onehot : assert property ($onehot0(replay_grant));
-  a_ev_onehot : assert property ($onehot0(ev_grant));
-  a_ev_grant : assert property ((ev_grant & ~ev_pend_vec) == '0);
   a_push_order : assert property (push_valid |-> !pred_wait_vec[push_slot]);
   a_results :
   assert property (r3_valid && r5_valid |-> r3_slot != r5_slot);

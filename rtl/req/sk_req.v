@@ -160,6 +160,7 @@ module sk_req (
   wire                      p1_stale;
 
   wire                      r3_valid;
+  wire                      r3_write;
   wire [    `SK_SLOT_W-1:0] r3_slot;
   wire [     `SK_TAG_W-1:0] r3_tag;
   wire [    `SK_KIND_W-1:0] r3_kind;
@@ -173,6 +174,7 @@ module sk_req (
   wire [`SK_EVT_TYPE_W-1:0] r3_ev_type;
   wire [  `SK_REASON_W-1:0] r3_ev_reason;
   wire                      r5_valid;
+  wire                      r5_write;
   wire [    `SK_SLOT_W-1:0] r5_slot;
   wire [     `SK_TAG_W-1:0] r5_tag;
   wire [    `SK_KIND_W-1:0] r5_kind;
@@ -216,8 +218,7 @@ module sk_req (
   wire                      pop_release;
   wire [       EPOCH_W-1:0] pop_epoch;
 
-  wire [     `SK_SLOTS-1:0] ev_pend_vec;
-  wire [     `SK_SLOTS-1:0] ev_grant;
+  wire                      ev_any;
   wire [`SK_EVT_TYPE_W-1:0] sel_ev_type;
   wire [  `SK_REASON_W-1:0] sel_ev_reason;
   wire [     `SK_RID_W-1:0] sel_ev_rid;
@@ -327,6 +328,7 @@ module sk_req (
       .t5_r          (t5_r),
       .t5_w          (t5_w),
       .r3_valid      (r3_valid),
+      .r3_write      (r3_write),
       .r3_slot       (r3_slot),
       .r3_tag        (r3_tag),
       .r3_kind       (r3_kind),
@@ -340,6 +342,7 @@ module sk_req (
       .r3_ev_type    (r3_ev_type),
       .r3_ev_reason  (r3_ev_reason),
       .r5_valid      (r5_valid),
+      .r5_write      (r5_write),
       .r5_slot       (r5_slot),
       .r5_tag        (r5_tag),
       .r5_kind       (r5_kind),
@@ -406,6 +409,7 @@ module sk_req (
       .cbuf_avail        (cbuf_avail),
       .avail_busy        (avail_busy),
       .r3_valid          (r3_valid),
+      .r3_write          (r3_write),
       .r3_slot           (r3_slot),
       .r3_abort          (r3_abort),
       .r3_ppn            (r3_ppn),
@@ -416,6 +420,7 @@ module sk_req (
       .r3_ev_type        (r3_ev_type),
       .r3_ev_reason      (r3_ev_reason),
       .r5_valid          (r5_valid),
+      .r5_write          (r5_write),
       .r5_slot           (r5_slot),
       .r5_abort          (r5_abort),
       .r5_ppn            (r5_ppn),
@@ -462,7 +467,6 @@ module sk_req (
       .push_slot         (push_slot),
       .pop_valid         (pop_valid),
       .pop_slot          (pop_slot),
-      .ev_grant          (ev_grant),
       .free_vec          (free_vec),
       .replay_cand       (replay_cand),
       .replay_sel        (replay_sel),
@@ -494,7 +498,7 @@ module sk_req (
       .park_read_ok      (park_read_ok),
       .park_write_ok     (park_write_ok),
       .pop_epoch         (pop_epoch),
-      .ev_pend_vec       (ev_pend_vec),
+      .ev_any            (ev_any),
       .ev_type           (sel_ev_type),
       .ev_reason         (sel_ev_reason),
       .ev_rid            (sel_ev_rid),
@@ -558,8 +562,7 @@ module sk_req (
   sk_req_event u_event (
       .clk            (clk),
       .rst_n          (rst_n),
-      .ev_pend_vec    (ev_pend_vec),
-      .ev_grant       (ev_grant),
+      .ev_any         (ev_any),
       .sel_type       (sel_ev_type),
       .sel_reason     (sel_ev_reason),
       .sel_rid        (sel_ev_rid),

@@ -93,28 +93,41 @@ module sk_req_entry (
   assign alloc_valid  = req_go;
   assign alloc_slot   = alloc_slot_reg;
 
-  // next free slot, skipping the one taken now
-  reg [`SK_SLOTS-1:0] taken;
+  // Both outcomes of the handshake are prepared from registers and picked by
+  // it last, so the request port reaches only the final multiplexers.
+  reg [`SK_SLOTS-1:0] current;
   integer k;
   always @(*) begin
     for (k = 0; k < `SK_SLOTS; k = k + 1) begin
-      taken[k] = req_go && alloc_slot_reg == k[`SK_SLOT_W-1:0];
+      current[k] = alloc_slot_reg == k[`SK_SLOT_W-1:0];
     end
   end
-  wire [ `SK_SLOTS-1:0] free_left = free_vec & ~taken;
-  wire [ `SK_SLOTS-1:0] free_first = free_left & ~(free_left - 1'b1);
-  wire [`SK_SLOT_W-1:0] free_slot;
 
-  sk_req_encode u_free_encode (
-      .onehot(free_first),
-      .index (free_slot)
+  wire [ `SK_SLOTS-1:0] free_other = free_vec & ~current;
+  wire [ `SK_SLOTS-1:0] first_any = free_vec & ~(free_vec - 1'b1);
+  wire [ `SK_SLOTS-1:0] first_other = free_other & ~(free_other - 1'b1);
+  wire [`SK_SLOT_W-1:0] slot_any;
+  wire [`SK_SLOT_W-1:0] slot_other;
+
+  sk_req_encode u_any_encode (
+      .onehot(first_any),
+      .index (slot_any)
   );
+
+  sk_req_encode u_other_encode (
+      .onehot(first_other),
+      .index (slot_other)
+  );
+
+  wire [`SK_SLOT_W-1:0] free_slot = req_go ? slot_other : slot_any;
+  wire free_next = req_go ? |free_other : |free_vec;
 
   // the grant register of sk_tlb still shows the granted operation in the
   // cycle after a grant, so maintenance is predicted only when it waited
-  wire mnt_next = mnt_valid && !mnt_go && !mnt_in_p1;
-  wire replay_next = |(replay_cand & ~replay_grant);
-  wire ready_next = (|free_left) && !mnt_next && !replay_next;
+  wire mnt_next = mnt_ok && req_go;
+  wire replay_more = |(replay_cand & ~replay_sel);
+  wire replay_next = replay_go ? replay_more : replay_any;
+  wire ready_next = free_next && !mnt_next && !replay_next;
 
   always @(posedge clk) begin
     if (!rst_n) begin

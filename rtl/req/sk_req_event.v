@@ -4,8 +4,7 @@ module sk_req_event (
     input wire clk,
     input wire rst_n,
 
-    input  wire [`SK_SLOTS-1:0] ev_pend_vec,
-    output wire [`SK_SLOTS-1:0] ev_grant,
+    input wire ev_any,
 
     input wire [`SK_EVT_TYPE_W-1:0] sel_type,
     input wire [  `SK_REASON_W-1:0] sel_reason,
@@ -34,22 +33,11 @@ module sk_req_event (
   reg write_reg;
   reg [`SK_VA_W-1:0] addr_reg;
 
-  // round robin keeps a slot from waiting behind a fault storm
-  sk_rr_arb #(
-      .N(`SK_SLOTS)
-  ) u_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (ev_pend_vec),
-      .advance(1'b1),
-      .grant  (ev_grant)
-  );
-
   always @(posedge clk) begin
     if (!rst_n) begin
       valid_reg <= 1'b0;
     end else begin
-      valid_reg <= |ev_pend_vec;
+      valid_reg <= ev_any;
     end
   end
 

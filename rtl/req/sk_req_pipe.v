@@ -48,6 +48,7 @@ module sk_req_pipe (
     input wire                     t5_w,
 
     output wire                      r3_valid,
+    output wire                      r3_write,
     output wire [    `SK_SLOT_W-1:0] r3_slot,
     output wire [     `SK_TAG_W-1:0] r3_tag,
     output wire [    `SK_KIND_W-1:0] r3_kind,
@@ -62,6 +63,7 @@ module sk_req_pipe (
     output wire [  `SK_REASON_W-1:0] r3_ev_reason,
 
     output wire                      r5_valid,
+    output wire                      r5_write,
     output wire [    `SK_SLOT_W-1:0] r5_slot,
     output wire [     `SK_TAG_W-1:0] r5_tag,
     output wire [    `SK_KIND_W-1:0] r5_kind,
@@ -322,6 +324,7 @@ module sk_req_pipe (
   // translation off aborts everything without an event
   wire te_off = !cfg_te;
   assign r3_valid = p3_valid_reg && (te_off || (p3_hit_reg && c3_resolved));
+  assign r3_write = p3_valid_reg;
   assign r3_slot = p3_slot_reg;
   assign r3_tag = p3_tag_reg;
   assign r3_kind = p3_kind_reg;
@@ -481,6 +484,7 @@ module sk_req_pipe (
   );
 
   assign r5_valid = p5_live && p5_hit_reg && t5_hit;
+  assign r5_write = p5_live && p5_hit_reg;
   assign r5_slot = p5_slot_reg;
   assign r5_tag = p5_tag_reg;
   assign r5_kind = p5_kind_reg;

@@ -30,6 +30,7 @@ module sk_req_slot #(
     input wire replay_grant,
 
     input wire                      r3_valid,
+    input wire                      r3_write,
     input wire [    `SK_SLOT_W-1:0] r3_slot,
     input wire                      r3_abort,
     input wire [     `SK_PPN_W-1:0] r3_ppn,
@@ -41,6 +42,7 @@ module sk_req_slot #(
     input wire [  `SK_REASON_W-1:0] r3_ev_reason,
 
     input wire                      r5_valid,
+    input wire                      r5_write,
     input wire [    `SK_SLOT_W-1:0] r5_slot,
     input wire                      r5_abort,
     input wire [     `SK_PPN_W-1:0] r5_ppn,
@@ -180,6 +182,12 @@ module sk_req_slot #(
   wire me_link = link_valid && link_slot == INDEX;
   wire me_r3 = r3_valid && r3_slot == INDEX;
   wire me_r5 = r5_valid && r5_slot == INDEX;
+
+  // result fields are written whenever the slot passes the stage, because a
+  // slot in the pipeline holds no result yet, and only the state waits for
+  // the late hit signals
+  wire me_r3_data = r3_write && r3_slot == INDEX;
+  wire me_r5_data = r5_write && r5_slot == INDEX;
   wire me_dev = dev_valid && dev_slot == INDEX;
   wire me_cm = cm_ack_valid && cm_ack_slot == INDEX;
   wire me_wa = wa_valid && wa_slot == INDEX;
@@ -322,7 +330,7 @@ module sk_req_slot #(
       dev_r_reg <= dev_r;
       dev_w_reg <= dev_w;
     end
-    if (me_r3) begin
+    if (me_r3_data) begin
       res_abort_reg    <= r3_abort;
       res_ppn_reg      <= r3_ppn;
       res_size_reg     <= r3_size;
@@ -330,7 +338,7 @@ module sk_req_slot #(
       res_write_ok_reg <= r3_write_ok;
       ev_type_reg      <= r3_ev_type;
       ev_reason_reg    <= r3_ev_reason;
-    end else if (me_r5) begin
+    end else if (me_r5_data) begin
       res_abort_reg    <= r5_abort;
       res_ppn_reg      <= r5_ppn;
       res_size_reg     <= r5_size;

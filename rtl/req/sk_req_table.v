@@ -28,6 +28,7 @@ module sk_req_table #(
     input wire                 avail_busy,
 
     input wire                      r3_valid,
+    input wire                      r3_write,
     input wire [    `SK_SLOT_W-1:0] r3_slot,
     input wire                      r3_abort,
     input wire [     `SK_PPN_W-1:0] r3_ppn,
@@ -39,6 +40,7 @@ module sk_req_table #(
     input wire [  `SK_REASON_W-1:0] r3_ev_reason,
 
     input wire                      r5_valid,
+    input wire                      r5_write,
     input wire [    `SK_SLOT_W-1:0] r5_slot,
     input wire                      r5_abort,
     input wire [     `SK_PPN_W-1:0] r5_ppn,
@@ -91,7 +93,6 @@ module sk_req_table #(
     input wire [`SK_SLOT_W-1:0] push_slot,
     input wire                  pop_valid,
     input wire [`SK_SLOT_W-1:0] pop_slot,
-    input wire [ `SK_SLOTS-1:0] ev_grant,
 
     output wire [   `SK_SLOTS-1:0] free_vec,
     output wire [   `SK_SLOTS-1:0] replay_cand,
@@ -126,9 +127,8 @@ module sk_req_table #(
     output wire                  park_read_ok,
     output wire                  park_write_ok,
 
-    output wire [EPOCH_W-1:0] pop_epoch,
-
-    output wire [     `SK_SLOTS-1:0] ev_pend_vec,
+    output wire [       EPOCH_W-1:0] pop_epoch,
+    output wire                      ev_any,
     output wire [`SK_EVT_TYPE_W-1:0] ev_type,
     output wire [  `SK_REASON_W-1:0] ev_reason,
     output wire [     `SK_RID_W-1:0] ev_rid,
@@ -145,6 +145,8 @@ module sk_req_table #(
   wire [`SK_SLOTS*`SK_SLOTS-1:0] older;
 
   wire [N-1:0] link_found;
+  wire [N-1:0] ev_pend_vec;
+  wire [N-1:0] ev_grant;
   wire [N-1:0] wf_grant;
   wire [N-1:0] st_replay;
   wire [N-1:0] st_replay_buf;
@@ -218,6 +220,7 @@ module sk_req_table #(
           .link_found       (link_found[i]),
           .replay_grant     (replay_grant[i]),
           .r3_valid         (r3_valid),
+          .r3_write         (r3_write),
           .r3_slot          (r3_slot),
           .r3_abort         (r3_abort),
           .r3_ppn           (r3_ppn),
@@ -228,6 +231,7 @@ module sk_req_table #(
           .r3_ev_type       (r3_ev_type),
           .r3_ev_reason     (r3_ev_reason),
           .r5_valid         (r5_valid),
+          .r5_write         (r5_write),
           .r5_slot          (r5_slot),
           .r5_abort         (r5_abort),
           .r5_ppn           (r5_ppn),
@@ -316,8 +320,18 @@ module sk_req_table #(
       .older      (older)
   );
 
-  // replay select, oldest first
-  assign replay_cand = st_replay | (st_cbuf_avail & {N{cbuf_avail && !avail_busy}});
+  // replay select, oldest first. The free-buffer flag is registered, a late
+  // view only costs a refused replay.
+  reg cbuf_avail_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cbuf_avail_reg <= 1'b0;
+    end else begin
+      cbuf_avail_reg <= cbuf_avail;
+    end
+  end
+
+  assign replay_cand = st_replay | (st_cbuf_avail & {N{cbuf_avail_reg && !avail_busy}});
 
   sk_req_oldest u_replay_oldest (
       .cand (replay_cand),
@@ -428,6 +442,15 @@ module sk_req_table #(
       .out({
         park_tag, park_kind, park_addr, park_abort, park_ppn, park_size, park_read_ok, park_write_ok
       })
+  );
+
+  // events leave oldest first, so a fault storm cannot hold a slot
+
+  sk_req_oldest u_ev_oldest (
+      .cand (ev_pend_vec),
+      .older(older),
+      .sel  (ev_grant),
+      .any  (ev_any)
   );
 
   // event fields of the granted slot

@@ -72,6 +72,7 @@ module req_ptw_bfm (
   int walk_min = 3;
   int result_percent = 10;
   longint contain_at = 64'h7fff_ffff_ffff_ffff;
+  longint contain_until = 64'h7fff_ffff_ffff_ffff;
   longint now;
   int starts;
   int joins;
@@ -106,7 +107,7 @@ module req_ptw_bfm (
       for (int s = 0; s < `SK_SLOTS; s++) contained_answer[s] = 0;
     end else begin
       bit rid_contained;
-      rid_contained = now >= contain_at;
+      rid_contained = now >= contain_at && now < contain_until;
 
       // release of a reservation
       if (wr_rsv_release) begin

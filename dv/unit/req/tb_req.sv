@@ -933,6 +933,38 @@ module tb_req;
     u_tlb.mnt_percent = 3;
   endtask
 
+  // a walk of a contained requester is cut, and the joined slot of another
+  // requester waits for a walker again and walks on its own
+  task automatic test_containment();
+    int lat;
+    int cut_before;
+    logic [`SK_VA_W-1:0] a;
+    $display("containment: joined walk cut, other requester walks again");
+    u_ctx.evict_percent = 0;
+    u_tlb.mnt_percent = 0;
+    u_tlb.force_where = 3;
+    u_ptw.result_percent = 0;
+    a = good_page(12, 0);
+    single(plain(12, good_page(12, 1), 0), lat);
+    single(plain(13, good_page(12, 1), 0), lat);
+    u_ptw.walk_min = 80;
+    u_ptw.walk_max = 1;
+    cut_before = u_ptw.cut;
+    directed_q.push_back(plain(12, a, 0));
+    directed_q.push_back(plain(13, a, 0));
+    cycles(20);
+    u_ptw.contain_at = u_ptw.now + 20;
+    u_ptw.contain_until = u_ptw.now + 200;
+    wait_idle(1000);
+    if (u_ptw.cut == cut_before) fail("no walk was cut");
+    u_ptw.walk_min = 3;
+    u_ptw.walk_max = 40;
+    u_ptw.result_percent = 10;
+    u_tlb.force_where = 0;
+    u_ctx.evict_percent = 2;
+    u_tlb.mnt_percent = 3;
+  endtask
+
   task automatic test_random(input int n, input int ready_percent);
     int target;
     $display("random: %0d requests, response port ready %0d%%", n, ready_percent);
@@ -984,10 +1016,25 @@ module tb_req;
     test_random(2000, 40);
     drain_and_fence();
 
+    test_containment();
+    drain_and_fence();
+
     // containment of one requester during traffic
     u_ptw.contain_at = u_ptw.now + 500;
+    u_ptw.contain_until = u_ptw.now + 1500;
     test_random(2000, 80);
     drain_and_fence();
+
+    // long walks: misses wait for walkers
+    $display("long walks");
+    u_ptw.walk_min = 100;
+    u_ptw.walk_max = 200;
+    u_tlb.force_where = 3;
+    test_random(800, 90);
+    drain_and_fence();
+    u_ptw.walk_min = 3;
+    u_ptw.walk_max = 40;
+    u_tlb.force_where = 0;
 
     // translation off: everything aborts without an event
     $display("translation off");
@@ -1014,9 +1061,9 @@ module tb_req;
              accepted, responded, events_seen, fences_done, lat_sum / (responded > 0 ? responded : 1),
              lat_max);
     $display(
-        "ctx misses %0d refusals %0d replays %0d, ptw starts %0d joins %0d waits %0d results %0d contained %0d cut %0d",
+        "ctx misses %0d refusals %0d replays %0d, ptw starts %0d joins %0d waits %0d results %0d contained %0d cut %0d releases %0d",
         u_ctx.misses, u_ctx.refusals, u_ctx.replays, u_ptw.starts, u_ptw.joins, u_ptw.waits,
-        u_ptw.results, u_ptw.contained, u_ptw.cut);
+        u_ptw.results, u_ptw.contained, u_ptw.cut, u_ptw.spare_releases);
     if (errors == 0) $display("PASS tb_req seed %0d", seed);
     else $error("FAIL tb_req seed %0d: %0d errors", seed, errors);
     $finish;
