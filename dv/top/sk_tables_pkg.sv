@@ -93,15 +93,19 @@ package sk_tables_pkg;
         next_level = e[`SK_PTE_NL_HI:`SK_PTE_NL_LO];
         if (next_level == 0 || next_level < leaf_level) return 1'b0;
         for (int skipped = level - 1; skipped > next_level; skipped--)
-          if (va_index(va, skipped) != 0) return 1'b0;
+        if (va_index(va, skipped) != 0) return 1'b0;
         table_base = {e[`SK_PTE_ADDR_HI:`SK_PTE_ADDR_LO], 12'h000};
         level = next_level;
         continue;
       end
 
       next_level = level - 1;
-      while (next_level - 1 >= leaf_level && va_index(va, next_level) == 0 && pick(skip_percent))
-        next_level--;
+      while (next_level - 1 >= leaf_level && va_index(
+          va, next_level
+      ) == 0 && pick(
+          skip_percent
+      ))
+      next_level--;
       table_base = alloc_table(nested, s2_root, s2_depth);
       write64(address, make_pte(1'b1, 1'b1, 1'b1, next_level, table_base));
       level = next_level;
@@ -115,8 +119,9 @@ package sk_tables_pkg;
     forever begin
       gpa = next_gpa;
       next_gpa += 52'h1000;
-      if (map_page(1'b0, 52'h0, 0, s2_root, s2_depth, {12'h000, gpa}, alloc_frame(), 1, 1'b1,
-                   pick(95), 0))
+      if (map_page(
+              1'b0, 52'h0, 0, s2_root, s2_depth, {12'h000, gpa}, alloc_frame(), 1, 1'b1, pick(95), 0
+          ))
         return gpa;
     end
   endfunction
@@ -168,8 +173,27 @@ package sk_tables_pkg;
 
   // stage-2 mapping of a guest address, of random size, unless one exists
   function automatic void map_guest(group_t g, bit [51:0] gpa);
-    void'(map_page(1'b0, 52'h0, 0, g.s2_root, g.s2_depth, {12'h000, gpa}, random_pa(),
-                   random_leaf_level(g.s2_depth), pick(95), pick(90), 30));
+    void'(map_page(
+        1'b0,
+        52'h0,
+        0,
+        g.s2_root,
+        g.s2_depth,
+        {
+          12'h000, gpa
+        },
+        random_pa(),
+        random_leaf_level(
+            g.s2_depth
+        ),
+        pick(
+            95
+        ),
+        pick(
+            90
+        ),
+        30
+    ));
   endfunction
 
   // page tables and targets of one domain
@@ -184,7 +208,7 @@ package sk_tables_pkg;
     g.pasids = pasids;
 
     if (mode == `SK_MODE_S2 || mode == `SK_MODE_NESTED) begin
-      g.s2_root = alloc_frame();
+      g.s2_root  = alloc_frame();
       g.s2_depth = (mode == `SK_MODE_NESTED) ? 4 + $urandom % 2 : random_depth();
     end
 
@@ -192,8 +216,25 @@ package sk_tables_pkg;
       for (int n = 0; n < pages; n++) begin
         bit [63:0] va;
         va = random_va(g.s2_depth);
-        if (map_page(1'b0, 52'h0, 0, g.s2_root, g.s2_depth, va, random_pa(),
-                     random_leaf_level(g.s2_depth), pick(95), pick(85), 30))
+        if (map_page(
+                1'b0,
+                52'h0,
+                0,
+                g.s2_root,
+                g.s2_depth,
+                va,
+                random_pa(),
+                random_leaf_level(
+                    g.s2_depth
+                ),
+                pick(
+                    95
+                ),
+                pick(
+                    85
+                ),
+                30
+            ))
           targets[id].push_back({1'b0, 20'h0, va});
       end
     end
@@ -219,8 +260,9 @@ package sk_tables_pkg;
           leaf = random_leaf_level(depth);
           pa = nested ? (52'h80_0000_0000 | 52'({$urandom, $urandom} % 64'h80_0000_0000)) :
               random_pa();
-          if (map_page(nested, g.s2_root, g.s2_depth, root, depth, va, pa, leaf, pick(95),
-                       pick(85), 30)) begin
+          if (map_page(
+                  nested, g.s2_root, g.s2_depth, root, depth, va, pa, leaf, pick(95), pick(85), 30
+              )) begin
             bit pasid_valid;
             pasid_valid = (pasid != 0) || pick(50);
             targets[id].push_back({pasid_valid, 20'(pasid), va});
@@ -237,7 +279,7 @@ package sk_tables_pkg;
   endfunction
 
   function automatic dte_t group_dte(int id, bit r, bit w, bit ats);
-    dte_t d;
+    dte_t   d;
     group_t g;
     g = groups[id];
     d = '{default: 0};
@@ -270,8 +312,7 @@ package sk_tables_pkg;
       pe = read_line(pasid_address);
       if (g.mode == `SK_MODE_S1)
         void'(walk_stage(1'b0, 1'b0, {pe[51:12], 12'h000}, pe[3:1], t.va, 52'h0, 0));
-      else
-        void'(walk_nested({pe[51:12], 12'h000}, pe[3:1], t.va, g.s2_root, g.s2_depth));
+      else void'(walk_nested({pe[51:12], 12'h000}, pe[3:1], t.va, g.s2_root, g.s2_depth));
     end
     path_entries.delete();
     foreach (walk_entries[i]) path_entries.push_back(walk_entries[i]);
@@ -283,18 +324,18 @@ package sk_tables_pkg;
     bit [63:0] e;
     int choice;
     if (targets[id].size() == 0) return;
-    collect_path(id, targets[id][$urandom % targets[id].size()]);
+    collect_path(id, targets[id][$urandom%targets[id].size()]);
     if (path_entries.size() == 0) return;
-    address = path_entries[$urandom % path_entries.size()];
+    address = path_entries[$urandom%path_entries.size()];
     e = read64(address);
     choice = $urandom % 7;
     case (choice)
       0: e[`SK_PTE_P] = 1'b0;
-      1: e[3 + $urandom % 6] = 1'b1;
-      2: e[52 + $urandom % 12] = 1'b1;
+      1: e[3+$urandom%6] = 1'b1;
+      2: e[52+$urandom%12] = 1'b1;
       3: e[`SK_PTE_NL_HI:`SK_PTE_NL_LO] = 3'd6 + $urandom % 2;
-      4: e[`SK_PTE_R + $urandom % 2] = 1'b0;
-      5: e[12 + $urandom % 9] ^= 1'b1;
+      4: e[`SK_PTE_R+$urandom%2] = 1'b0;
+      5: e[12+$urandom%9] ^= 1'b1;
       default: e[`SK_PTE_ADDR_HI:`SK_PTE_ADDR_LO] = path_entries[0][51:12];
     endcase
     write64(address, e);

@@ -7,33 +7,33 @@ module sk_tb_mem (
 
     input  logic [  `SK_AXI_ID_W-1:0] awid,
     input  logic [`SK_AXI_ADDR_W-1:0] awaddr,
-    input  logic [                7:0] awlen,
-    input  logic [                2:0] awsize,
-    input  logic [                1:0] awburst,
-    input  logic                       awvalid,
-    output logic                       awready,
+    input  logic [               7:0] awlen,
+    input  logic [               2:0] awsize,
+    input  logic [               1:0] awburst,
+    input  logic                      awvalid,
+    output logic                      awready,
     input  logic [`SK_AXI_DATA_W-1:0] wdata,
     input  logic [`SK_AXI_STRB_W-1:0] wstrb,
-    input  logic                       wlast,
-    input  logic                       wvalid,
-    output logic                       wready,
+    input  logic                      wlast,
+    input  logic                      wvalid,
+    output logic                      wready,
     output logic [  `SK_AXI_ID_W-1:0] bid,
-    output logic [                1:0] bresp,
-    output logic                       bvalid,
-    input  logic                       bready,
+    output logic [               1:0] bresp,
+    output logic                      bvalid,
+    input  logic                      bready,
     input  logic [  `SK_AXI_ID_W-1:0] arid,
     input  logic [`SK_AXI_ADDR_W-1:0] araddr,
-    input  logic [                7:0] arlen,
-    input  logic [                2:0] arsize,
-    input  logic [                1:0] arburst,
-    input  logic                       arvalid,
-    output logic                       arready,
+    input  logic [               7:0] arlen,
+    input  logic [               2:0] arsize,
+    input  logic [               1:0] arburst,
+    input  logic                      arvalid,
+    output logic                      arready,
     output logic [  `SK_AXI_ID_W-1:0] rid,
     output logic [`SK_AXI_DATA_W-1:0] rdata,
-    output logic [                1:0] rresp,
-    output logic                       rlast,
-    output logic                       rvalid,
-    input  logic                       rready
+    output logic [               1:0] rresp,
+    output logic                      rlast,
+    output logic                      rvalid,
+    input  logic                      rready
 );
   import sk_tb_pkg::*;
 
@@ -98,10 +98,10 @@ module sk_tb_mem (
     if (!rst_n) begin
       arready <= 1'b0;
       awready <= 1'b0;
-      wready <= 1'b0;
-      rvalid <= 1'b0;
-      bvalid <= 1'b0;
-      rlast <= 1'b0;
+      wready  <= 1'b0;
+      rvalid  <= 1'b0;
+      bvalid  <= 1'b0;
+      rlast   <= 1'b0;
       read_busy = 1'b0;
       foreach (read_queue[i]) read_queue[i].delete();
       foreach (response_queue[i]) response_queue[i].delete();
@@ -120,7 +120,7 @@ module sk_tb_mem (
         b.error = 1'b0;
         read_queue[arid].push_back(b);
         mem_log.push_back('{cycle, 1'b0, int'(arid), araddr, int'(arlen) + 1, '0, '0,
-                            sk_ref_pkg::line_error(araddr)});
+                          sk_ref_pkg::line_error(araddr)});
       end
       if (awvalid && awready) begin
         burst_t b;
@@ -138,7 +138,7 @@ module sk_tb_mem (
       end
       arready <= !chance(mem_stall_percent);
       awready <= !chance(mem_stall_percent);
-      wready <= !chance(mem_stall_percent);
+      wready  <= !chance(mem_stall_percent);
 
       // writes complete once address and every beat are in
       if (write_address.size() > 0 && write_data.size() >= write_address[0].len) begin
@@ -156,7 +156,8 @@ module sk_tb_mem (
           data = write_data.pop_front();
           strb = write_strb.pop_front();
           last = write_last.pop_front();
-          if (last != (beat == b.len - 1)) fail($sformatf("axi wlast wrong on beat %0d of id %0d", beat, b.id));
+          if (last != (beat == b.len - 1))
+            fail($sformatf("axi wlast wrong on beat %0d of id %0d", beat, b.id));
           if (sk_ref_pkg::line_error(address)) error = 1'b1;
           else begin
             line = sk_ref_pkg::read_line(address);
@@ -165,7 +166,7 @@ module sk_tb_mem (
           end
           mem_log.push_back('{cycle, 1'b1, b.id, address, b.len, data, strb, error});
         end
-        b.due = due_time();
+        b.due   = due_time();
         b.error = error;
         response_queue[b.id].push_back(b);
       end
@@ -205,8 +206,8 @@ module sk_tb_mem (
             id = (read_id_rr + k) % 16;
             if (read_queue[id].size() > 0 && read_queue[id][0].due <= cycle) begin
               read_burst = read_queue[id].pop_front();
-              read_busy = 1'b1;
-              read_beat = 0;
+              read_busy  = 1'b1;
+              read_beat  = 0;
               read_id_rr = id + 1;
             end
           end

@@ -16,18 +16,18 @@ module sk_tb_rc (
     output logic                   s_req_write,
     output logic [ `SK_KIND_W-1:0] s_req_kind,
 
-    input  logic                   m_rsp_valid,
-    output logic                   m_rsp_ready,
-    input  logic [  `SK_TAG_W-1:0] m_rsp_tag,
-    input  logic                   m_rsp_status,
-    input  logic [   `SK_PA_W-1:0] m_rsp_addr,
-    input  logic [ `SK_SIZE_W-1:0] m_rsp_size,
-    input  logic                   m_rsp_read_ok,
-    input  logic                   m_rsp_write_ok,
+    input  logic                  m_rsp_valid,
+    output logic                  m_rsp_ready,
+    input  logic [ `SK_TAG_W-1:0] m_rsp_tag,
+    input  logic                  m_rsp_status,
+    input  logic [  `SK_PA_W-1:0] m_rsp_addr,
+    input  logic [`SK_SIZE_W-1:0] m_rsp_size,
+    input  logic                  m_rsp_read_ok,
+    input  logic                  m_rsp_write_ok,
 
-    output logic                   s_rel_valid,
-    input  logic                   s_rel_ready,
-    output logic [  `SK_TAG_W-1:0] s_rel_tag,
+    output logic                 s_rel_valid,
+    input  logic                 s_rel_ready,
+    output logic [`SK_TAG_W-1:0] s_rel_tag,
 
     input  logic                   m_atsi_valid,
     output logic                   m_atsi_ready,
@@ -38,10 +38,10 @@ module sk_tb_rc (
     input  logic [ `SK_SIZE_W-1:0] m_atsi_size,
     input  logic [ `SK_ITAG_W-1:0] m_atsi_itag,
 
-    output logic                   s_atsc_valid,
-    input  logic                   s_atsc_ready,
-    output logic [  `SK_RID_W-1:0] s_atsc_rid,
-    output logic [ `SK_ITAG_W-1:0] s_atsc_itag
+    output logic                  s_atsc_valid,
+    input  logic                  s_atsc_ready,
+    output logic [ `SK_RID_W-1:0] s_atsc_rid,
+    output logic [`SK_ITAG_W-1:0] s_atsc_itag
 );
   import sk_tb_pkg::*;
   import sk_ref_pkg::*;
@@ -157,8 +157,14 @@ module sk_tb_rc (
       waited++;
     end
     if (waited >= limit)
-      $fatal(1, "watchdog: %0d pending, %0d outstanding, %0d releases after %0d cycles",
-             pending.size(), outstanding, releases.size(), limit);
+      $fatal(
+          1,
+          "watchdog: %0d pending, %0d outstanding, %0d releases after %0d cycles",
+          pending.size(),
+          outstanding,
+          releases.size(),
+          limit
+      );
   endtask
 
   task automatic wait_responses(int limit = 200000);
@@ -169,14 +175,19 @@ module sk_tb_rc (
       waited++;
     end
     if (waited >= limit)
-      $fatal(1, "watchdog: %0d pending, %0d outstanding after %0d cycles", pending.size(),
-             outstanding, limit);
+      $fatal(
+          1,
+          "watchdog: %0d pending, %0d outstanding after %0d cycles",
+          pending.size(),
+          outstanding,
+          limit
+      );
   endtask
 
   function automatic int free_tag();
     int start;
     start = $urandom % TAGS;
-    for (int k = 0; k < TAGS; k++) if (!busy[(start + k) % TAGS]) return (start + k) % TAGS;
+    for (int k = 0; k < TAGS; k++) if (!busy[(start+k)%TAGS]) return (start + k) % TAGS;
     return -1;
   endfunction
 
@@ -203,7 +214,7 @@ module sk_tb_rc (
   function automatic void check_walk_reads(int tag);
     int table_reads;
     int context_reads;
-    table_reads = 0;
+    table_reads   = 0;
     context_reads = 0;
     for (int i = slot[tag].log_index; i < mem_log.size(); i++) begin
       if (mem_log[i].write) continue;
@@ -214,8 +225,13 @@ module sk_tb_rc (
     if (table_reads > 48)
       fail($sformatf("walk of tag %0d made %0d table reads, more than 48", tag, table_reads));
     if (table_reads > slot[tag].pred.table_reads)
-      fail($sformatf("walk of tag %0d va %h made %0d table reads, the full walk has %0d", tag,
-             slot[tag].va, table_reads, slot[tag].pred.table_reads));
+      fail($sformatf(
+           "walk of tag %0d va %h made %0d table reads, the full walk has %0d",
+           tag,
+           slot[tag].va,
+           table_reads,
+           slot[tag].pred.table_reads
+           ));
     if (context_reads > 2) fail($sformatf("tag %0d made %0d context reads", tag, context_reads));
   endfunction
 
@@ -232,24 +248,54 @@ module sk_tb_rc (
     end
     key = {r.rid, posted(r.kind, r.write)};
     if (streams[key].size() == 0 || streams[key][0] != tag)
-      fail($sformatf("tag %0d of rid %h answered out of stream order (expected tag %0d)", tag, r.rid,
-             streams[key].size() ? streams[key][0] : -1));
+      fail($sformatf(
+           "tag %0d of rid %h answered out of stream order (expected tag %0d)",
+           tag,
+           r.rid,
+           streams[key].size() ? streams[key][0] : -1
+           ));
     else void'(streams[key].pop_front());
 
     if (check_enable) begin
       string what;
       bit size_ok;
-      what = $sformatf("tag %0d rid %h pasid %0d/%h va %h len %0d write %0d %s", tag, r.rid,
-                       r.pasid_valid, r.pasid, r.va, r.len, r.write, kind_text(r.kind));
+      what = $sformatf(
+          "tag %0d rid %h pasid %0d/%h va %h len %0d write %0d %s",
+          tag,
+          r.rid,
+          r.pasid_valid,
+          r.pasid,
+          r.va,
+          r.len,
+          r.write,
+          kind_text(
+              r.kind
+          )
+      );
       size_ok = (m_rsp_size == p.size && m_rsp_addr == p.addr) ||
           (p.size != p.size_alt && m_rsp_size == p.size_alt && m_rsp_addr == p.addr_alt);
       if (m_rsp_status != p.abort)
-        fail($sformatf("%s: status %0d, expected %0d (event %0d reason %02h)", what,
-                       m_rsp_status, p.abort, p.event_type, p.reason));
+        fail($sformatf(
+             "%s: status %0d, expected %0d (event %0d reason %02h)",
+             what,
+             m_rsp_status,
+             p.abort,
+             p.event_type,
+             p.reason
+             ));
       else if (!size_ok || m_rsp_read_ok != p.read_ok || m_rsp_write_ok != p.write_ok)
-        fail($sformatf("%s: address %h size %0d r %0d w %0d, expected %h size %0d r %0d w %0d",
-                       what, m_rsp_addr, m_rsp_size, m_rsp_read_ok, m_rsp_write_ok, p.addr,
-                       p.size, p.read_ok, p.write_ok));
+        fail($sformatf(
+             "%s: address %h size %0d r %0d w %0d, expected %h size %0d r %0d w %0d",
+             what,
+             m_rsp_addr,
+             m_rsp_size,
+             m_rsp_read_ok,
+             m_rsp_write_ok,
+             p.addr,
+             p.size,
+             p.read_ok,
+             p.write_ok
+             ));
     end
 
     outcomes[{p.event_type, p.reason}]++;
@@ -277,7 +323,8 @@ module sk_tb_rc (
     responses++;
     outstanding--;
     if (m_rsp_status) aborts++;
-    if (!m_rsp_status && r.kind != `SK_KIND_ATS) releases.push_back('{tag, cycle + urange(1, release_delay_max)});
+    if (!m_rsp_status && r.kind != `SK_KIND_ATS)
+      releases.push_back('{tag, cycle + urange(1, release_delay_max)});
     else busy[tag] = 1'b0;
   endfunction
 
@@ -286,12 +333,18 @@ module sk_tb_rc (
     line = a.addr[51:4];
     if (a.id < 8) begin
       if (!expected_table.exists(line)) begin
-        fail($sformatf("walker %0d read %h, which no outstanding request's walk reads", a.id, a.addr));
+        fail($sformatf("walker %0d read %h, which no outstanding request's walk reads", a.id, a.addr
+             ));
         if (debug)
           foreach (busy[tag])
-            if (busy[tag] && !responded[tag])
-              $display("  outstanding tag %0d rid %h va %h lines %p", tag, slot[tag].rid,
-                       slot[tag].va, slot[tag].table_lines);
+          if (busy[tag] && !responded[tag])
+            $display(
+                "  outstanding tag %0d rid %h va %h lines %p",
+                tag,
+                slot[tag].rid,
+                slot[tag].va,
+                slot[tag].table_lines
+            );
       end
     end else if (a.id < 12) begin
       if (!expected_context.exists(line))
@@ -316,8 +369,8 @@ module sk_tb_rc (
       expected_table.delete();
       expected_context.delete();
       outstanding = 0;
-      m_rsp_ready <= 1'b0;
-      s_rel_valid <= 1'b0;
+      m_rsp_ready  <= 1'b0;
+      s_rel_valid  <= 1'b0;
       m_atsi_ready <= 1'b0;
       s_atsc_valid <= 1'b0;
       completions.delete();
@@ -343,7 +396,7 @@ module sk_tb_rc (
         for (int i = 0; i < releases.size(); i++) begin
           if (releases[i].due <= cycle) begin
             s_rel_valid <= 1'b1;
-            s_rel_tag <= releases[i].tag;
+            s_rel_tag   <= releases[i].tag;
             releases.delete(i);
             break;
           end
@@ -353,10 +406,10 @@ module sk_tb_rc (
       // ats invalidations, answered late or never
       if (m_atsi_valid && m_atsi_ready) begin
         atsi_log.push_back('{m_atsi_rid, m_atsi_pasid_valid, m_atsi_pasid, m_atsi_addr,
-                             int'(m_atsi_size), int'(m_atsi_itag), cycle});
+                           int'(m_atsi_size), int'(m_atsi_itag), cycle});
         if (!chance(atsc_never_percent)) begin
           completions.push_back('{m_atsi_rid, int'(m_atsi_itag),
-                                  cycle + urange(atsc_delay_min, atsc_delay_max)});
+                                cycle + urange(atsc_delay_min, atsc_delay_max)});
         end else if (expect_timeouts) begin
           event_t e;
           e = '{default: 0};
@@ -375,8 +428,8 @@ module sk_tb_rc (
         for (int i = 0; i < completions.size(); i++) begin
           if (completions[i].due <= cycle) begin
             s_atsc_valid <= 1'b1;
-            s_atsc_rid <= completions[i].rid;
-            s_atsc_itag <= completions[i].itag;
+            s_atsc_rid   <= completions[i].rid;
+            s_atsc_itag  <= completions[i].itag;
             completions.delete(i);
             break;
           end

@@ -30,8 +30,9 @@ endtask
 task automatic reg_expect(bit [11:0] address, bit [31:0] mask, bit [31:0] value, string what);
   bit [31:0] data;
   apb.read(address, data);
-  if ((data & mask) != value) fail($sformatf("%s: register %h reads %h, expected %h under mask %h",
-                                             what, address, data, value, mask));
+  if ((data & mask) != value)
+    fail($sformatf(
+         "%s: register %h reads %h, expected %h under mask %h", what, address, data, value, mask));
 endtask
 
 task automatic set_ctrl(bit [31:0] value);
@@ -156,8 +157,8 @@ task automatic wait_completions(int limit = 100000);
     reg_read(`SK_REG_CW_STATUS, count);
     waited += 8;
     if (waited > limit) begin
-      fail($sformatf("completion waits: %0d of %0d done after %0d cycles", count, cw_expected,
-                     limit));
+      fail($sformatf("completion waits: %0d of %0d done after %0d cycles", count, cw_expected, limit
+           ));
       return;
     end
     if (count < cw_expected) wait_cycles(20);
@@ -173,8 +174,8 @@ task automatic wait_cmd_idle(int limit = 100000);
     if (head != cmd_tail * 16) wait_cycles(20);
     waited += 28;
     if (waited > limit) begin
-      fail($sformatf("command ring: head %h, tail %h after %0d cycles", head, cmd_tail * 16,
-                     limit));
+      fail($sformatf("command ring: head %h, tail %h after %0d cycles", head, cmd_tail * 16, limit
+           ));
       return;
     end
   end while (head != cmd_tail * 16);
@@ -231,12 +232,13 @@ task automatic check_events(int dropped = 0);
     end
     match = 1'b0;
     foreach (rc.expected_events[j])
-      if (merge_key(rc.expected_events[j]) == key && rc.expected_events[j].reason == ring_events[i].reason &&
-          rc.expected_events[j].write == ring_events[i].write &&
-          rc.expected_events[j].addr == ring_events[i].addr)
-        match = 1'b1;
-    if (!match) fail($sformatf("event fields differ from every occurrence: %s",
-                               event_text(ring_events[i])));
+    if (merge_key(
+            rc.expected_events[j]
+        ) == key && rc.expected_events[j].reason == ring_events[i].reason && rc.expected_events[
+            j].write == ring_events[i].write && rc.expected_events[j].addr == ring_events[i].addr)
+      match = 1'b1;
+    if (!match)
+      fail($sformatf("event fields differ from every occurrence: %s", event_text(ring_events[i])));
     if (ring_events[i].count == 0) fail($sformatf("event count 0: %s", event_text(ring_events[i])));
     seen[key] += ring_events[i].count;
     seen_total += ring_events[i].count;
@@ -244,12 +246,20 @@ task automatic check_events(int dropped = 0);
   if (dropped == 0) begin
     foreach (expected[key]) begin
       if (!seen.exists(key) || seen[key] != expected[key])
-        fail($sformatf("event key %h: %0d occurrences expected, %0d in the ring", key,
-                       expected[key], seen.exists(key) ? seen[key] : 0));
+        fail($sformatf(
+             "event key %h: %0d occurrences expected, %0d in the ring",
+             key,
+             expected[key],
+             seen.exists(
+                 key
+             ) ? seen[key] : 0
+             ));
     end
   end else if (seen_total + dropped != expected_total) begin
-    fail($sformatf("events: %0d in the ring and %0d dropped, %0d expected", seen_total, dropped,
-                   expected_total));
+    fail(
+        $sformatf(
+        "events: %0d in the ring and %0d dropped, %0d expected", seen_total, dropped, expected_total
+        ));
   end
   $display("events: %0d expected occurrences, %0d records in the ring", expected_total,
            ring_events.size());

@@ -5,14 +5,23 @@ function automatic void expect_walk(string what, walk_t t, bit fault, bit [7:0] 
   if (t.fault != fault || (fault && t.reason != reason) ||
       (!fault && (t.pa != pa || t.size != size || t.r != r || t.w != w)) ||
       table_lines.size() != reads)
-    fail($sformatf("model %s: fault %0d reason %02h pa %h size %0d r %0d w %0d reads %0d", what,
-                   t.fault, t.reason, t.pa, t.size, t.r, t.w, table_lines.size()));
+    fail($sformatf(
+         "model %s: fault %0d reason %02h pa %h size %0d r %0d w %0d reads %0d",
+         what,
+         t.fault,
+         t.reason,
+         t.pa,
+         t.size,
+         t.r,
+         t.w,
+         table_lines.size()
+         ));
 endfunction
 
 task automatic test_ref_selftest();
   walk_t t;
   pred_t p;
-  dte_t d;
+  dte_t  d;
   reset_image();
 
   // stage 2, depth 4, va 12_3456_7abc: indexes 0, 72, 418, 359
@@ -106,7 +115,7 @@ task automatic test_ref_selftest();
   translate_enable = 1;
   write64(52'h32010, make_pte(1, 1, 0, 0, 52'h21000));
   write64(52'h21018, make_pte(1, 1, 0, 0, 52'h4000_5000));
-  mem[52'h40000 >> 4] = make_pasid_entry(1, 2, 52'h1000);
+  mem[52'h40000>>4] = make_pasid_entry(1, 2, 52'h1000);
   d = '{default: 0};
   d.valid = 1;
   d.mode = `SK_MODE_NESTED;
@@ -120,15 +129,29 @@ task automatic test_ref_selftest();
   p = predict(3, 0, 0, 64'h20_3abc, 16, 0, `SK_KIND_UNTRANSLATED);
   if (p.abort || p.addr != 52'h8000_5abc || !p.read_ok || p.write_ok || p.table_reads != 9 ||
       p.context_reads != 2)
-    fail($sformatf("model nested read: abort %0d addr %h r %0d w %0d reads %0d/%0d", p.abort,
-                   p.addr, p.read_ok, p.write_ok, p.table_reads, p.context_reads));
+    fail($sformatf(
+         "model nested read: abort %0d addr %h r %0d w %0d reads %0d/%0d",
+         p.abort,
+         p.addr,
+         p.read_ok,
+         p.write_ok,
+         p.table_reads,
+         p.context_reads
+         ));
   p = predict(3, 0, 0, 64'h20_3abc, 16, 1, `SK_KIND_UNTRANSLATED);
   if (!p.abort || p.reason != `SK_PF_ACCESS) fail("model nested write to a read-only page");
   d.ats = 1;
   write_dte(5, d);
   p = predict(5, 0, 0, 64'h20_3abc, 16, 1, `SK_KIND_ATS);
   if (p.abort || p.reason != 0 || !p.read_ok || p.write_ok || p.addr != 52'h8000_5000)
-    fail($sformatf("model ats answer: abort %0d reason %02h r %0d w %0d addr %h", p.abort, p.reason, p.read_ok, p.write_ok, p.addr));
+    fail($sformatf(
+         "model ats answer: abort %0d reason %02h r %0d w %0d addr %h",
+         p.abort,
+         p.reason,
+         p.read_ok,
+         p.write_ok,
+         p.addr
+         ));
   p = predict(3, 1, 5, 64'h20_3abc, 16, 0, `SK_KIND_UNTRANSLATED);
   if (!p.abort || p.event_type != `SK_EVT_INVALID_DEVICE_REQUEST || p.reason != `SK_IDR_PASID_RANGE)
     fail("model pasid range");
@@ -222,6 +245,8 @@ task automatic random_setup(int mode, int group_count, int rid_count, int pages,
     write_device(rid, group_dte(g, chance(95), chance(90), chance(70)));
     rid_group[rid] = g;
     rid_list.push_back(rid);
+    if (rc.debug)
+      $display("rid %h group %0d mode %0d domain %0d", rid, g, groups[g].mode, groups[g].domain);
     rid += 1 + $urandom % 5;
   end
 
@@ -242,7 +267,7 @@ task automatic random_setup(int mode, int group_count, int rid_count, int pages,
   end
   setup_device_table(rid);
   special_rids.push_back(rid + 2);
-  rid_group[rid + 2] = 0;
+  rid_group[rid+2] = 0;
 endtask
 
 task automatic random_request();
@@ -257,12 +282,12 @@ task automatic random_request();
   int kind;
   int choice;
 
-  if (chance(4)) rid = special_rids[$urandom % special_rids.size()];
-  else rid = rid_list[$urandom % rid_list.size()];
+  if (chance(4)) rid = special_rids[$urandom%special_rids.size()];
+  else rid = rid_list[$urandom%rid_list.size()];
   g = rid_group[rid];
 
   if (targets[g].size() > 0 && chance(85)) begin
-    t = targets[g][$urandom % targets[g].size()];
+    t = targets[g][$urandom%targets[g].size()];
     va = t.va;
     pasid_valid = t.pasid_valid;
     pasid = t.pasid;
@@ -302,14 +327,15 @@ task automatic finish_traffic();
   check_events(dropped);
   $display("requests %0d, aborts %0d, walk read checks %0d, dropped events %0d", rc.issued,
            rc.aborts, rc.walk_checks, dropped);
-  if (rc.debug) foreach (rc.outcomes[k]) $display("  outcome type %0d reason %02h: %0d", k[11:8], k[7:0], rc.outcomes[k]);
+  if (rc.debug)
+    foreach (rc.outcomes[k])
+      $display("  outcome type %0d reason %02h: %0d", k[11:8], k[7:0], rc.outcomes[k]);
 endtask
 
 task automatic random_traffic(int mode, int requests, int burst = 64);
   start_block(16, 8, 15);
   reg_write(`SK_REG_CONTAIN_THRESH, 0);
-  random_setup(mode, 6, 24, 12, (mode == `SK_MODE_S2) ? 1 : 3,
-               (mode == `SK_MODE_NESTED) ? 2 : 3);
+  random_setup(mode, 6, 24, 12, (mode == `SK_MODE_S2) ? 1 : 3, (mode == `SK_MODE_NESTED) ? 2 : 3);
   for (int n = 0; n < requests; n++) begin
     random_request();
     if (n % burst == burst - 1) rc.wait_responses();
@@ -318,11 +344,11 @@ task automatic random_traffic(int mode, int requests, int burst = 64);
 endtask
 
 task automatic test_random_s2();
-  random_traffic(`SK_MODE_S2, 1500);
+  random_traffic(`SK_MODE_S2, 2000);
 endtask
 
 task automatic test_random_s1();
-  random_traffic(`SK_MODE_S1, 1500);
+  random_traffic(`SK_MODE_S1, 2000);
 endtask
 
 task automatic test_random_nested();
@@ -355,8 +381,8 @@ task automatic test_hit_latency();
   d.domain = 9;
   write_device(5, d);
 
-  utlb = 0;
-  iotlb = 0;
+  utlb   = 0;
+  iotlb  = 0;
   direct = 0;
   for (int round = 0; round < 4; round++) begin
     // fill, then a micro-TLB hit
@@ -424,11 +450,11 @@ task automatic test_throughput_all_hit();
   rc.wait_idle();
 
   rsp_stall_percent = 0;
-  req_gap_percent = 0;
+  req_gap_percent   = 0;
   release_delay_max = 300;
   for (int n = 0; n < 14000; n++)
-    rc.send(n % 64, 0, 0, pages[$urandom % pages.size()] + 64'($urandom % 64) * 64, 64,
-            $urandom % 2, `SK_KIND_UNTRANSLATED);
+    rc.send(n % 64, 0, 0, pages[$urandom%pages.size()] + 64'($urandom % 64) * 64, 64, $urandom % 2,
+            `SK_KIND_UNTRANSLATED);
   wait_cycles(1000);
   start = cycle;
   counted = rc.responses;
@@ -438,8 +464,9 @@ task automatic test_throughput_all_hit();
   counted = rc.responses - counted;
   rate = real'(counted) / 10000.0;
   $display("FIGURE throughput_all_hit %0.3f limit 0.95", rate);
-  $display("FIGURE loaded_latency_mean %0.2f", real'(rc.latency_sum - latency_sum) /
-           real'(rc.latency_count - latency_count + (rc.latency_count == latency_count)));
+  $display(
+      "FIGURE loaded_latency_mean %0.2f",
+      real'(rc.latency_sum - latency_sum) / real'(rc.latency_count - latency_count + (rc.latency_count == latency_count)));
   if (rate < 0.95) fail($sformatf("throughput %0.3f responses per cycle, below 0.95", rate));
   finish_traffic();
 endtask
@@ -461,18 +488,28 @@ task automatic test_cmd_ring_wrap();
     batch.delete();
     repeat (3 + $urandom % 8) begin
       case ($urandom % 4)
-        0: batch.push_back(cmd_inv_device(rid_list[$urandom % rid_list.size()]));
-        1: batch.push_back(cmd_inv_pages(1 + $urandom % 4, $urandom % 2, $urandom % 2,
-                                         $urandom % 4, chance(30), 64'h0, 12 + $urandom % 30));
+        0: batch.push_back(cmd_inv_device(rid_list[$urandom%rid_list.size()]));
+        1:
+        batch.push_back(cmd_inv_pages(
+                        1 + $urandom % 4,
+                        $urandom % 2,
+                        $urandom % 2,
+                        $urandom % 4,
+                        chance(
+                            30
+                        ),
+                        64'h0,
+                        12 + $urandom % 30
+                        ));
         2: begin
           bit [15:0] rid;
-          rid = rid_list[$urandom % rid_list.size()];
+          rid = rid_list[$urandom%rid_list.size()];
           batch.push_back(cmd_inv_iotlb(rid, 0, 0, 0, 64'h40_0000, 22));
           expected_atsi.push_back({rid, 48'h40_0000});
         end
         default: begin
-          batch.push_back(cmd_completion_wait(1, 0, 32'hc0de_0000 + stores,
-                                              FLAG_BASE + 52'(stores * 4)));
+          batch.push_back(cmd_completion_wait(
+                          1, 0, 32'hc0de_0000 + stores, FLAG_BASE + 52'(stores * 4)));
           stores++;
         end
       endcase
@@ -510,12 +547,18 @@ task automatic test_cmd_ring_wrap();
     end
   end
   if (rc.atsi_log.size() != expected_atsi.size())
-    fail($sformatf("%0d ats invalidations, expected %0d", rc.atsi_log.size(), expected_atsi.size()));
+    fail($sformatf("%0d ats invalidations, expected %0d", rc.atsi_log.size(), expected_atsi.size()
+         ));
   foreach (rc.atsi_log[i]) begin
     if (i < expected_atsi.size() && (rc.atsi_log[i].rid != expected_atsi[i][63:48] ||
                                      rc.atsi_log[i].addr != 64'h40_0000 || rc.atsi_log[i].size != 22))
-      fail($sformatf("ats invalidation %0d: rid %h addr %h size %0d", i, rc.atsi_log[i].rid,
-                     rc.atsi_log[i].addr, rc.atsi_log[i].size));
+      fail($sformatf(
+           "ats invalidation %0d: rid %h addr %h size %0d",
+           i,
+           rc.atsi_log[i].rid,
+           rc.atsi_log[i].addr,
+           rc.atsi_log[i].size
+           ));
   end
   reg_expect(`SK_REG_IRQ_STATUS, 1 << `SK_IRQ_CWAIT, 1 << `SK_IRQ_CWAIT, "completion-wait cause");
   reg_expect(`SK_REG_STATUS, 1 << `SK_STATUS_CMD_HALTED, 0, "ring not halted");
@@ -533,7 +576,7 @@ task automatic halt_case(bit [127:0] bad, bit [3:0] kind, bit [7:0] reason, bit 
   bit [31:0] value;
 
   batch.push_back(cmd_completion_wait(1, 0, 32'h1000 + serial, FLAG_BASE + 52'(serial * 16)));
-  bad_offset = ((cmd_tail + 1) % cmd_entries) * 16;
+  bad_offset  = ((cmd_tail + 1) % cmd_entries) * 16;
   bad_address = CMD_BASE + 52'(bad_offset);
   batch.push_back(bad);
   batch.push_back(cmd_completion_wait(1, 0, 32'h2000 + serial, FLAG_BASE + 52'(serial * 16 + 4)));
@@ -547,7 +590,8 @@ task automatic halt_case(bit [127:0] bad, bit [3:0] kind, bit [7:0] reason, bit 
   reg_expect(`SK_REG_IRQ_STATUS, 1 << `SK_IRQ_HALTED, 1 << `SK_IRQ_HALTED, "halted cause");
   if (!irq) fail("irq low with the ring-halted cause pending and enabled");
   value = read32(FLAG_BASE + 52'(serial * 16));
-  if (value != 32'h1000 + serial) fail("completion wait ahead of the failing command did not store");
+  if (value != 32'h1000 + serial)
+    fail("completion wait ahead of the failing command did not store");
 
   e = '{default: 0};
   e.kind = kind;
@@ -558,8 +602,8 @@ task automatic halt_case(bit [127:0] bad, bit [3:0] kind, bit [7:0] reason, bit 
 
   // mend the ring and restart
   error_line.delete();
-  mem[bad_address[51:4]] = cmd_completion_wait(1, 0, 32'h3000 + serial,
-                                               FLAG_BASE + 52'(serial * 16 + 8));
+  mem[bad_address[51:4]] =
+      cmd_completion_wait(1, 0, 32'h3000 + serial, FLAG_BASE + 52'(serial * 16 + 8));
   if (bad[3:0] != `SK_OPC_COMPLETION_WAIT) cw_expected++;
   reg_write(`SK_REG_IRQ_STATUS, 1 << `SK_IRQ_HALTED);
   reg_write(`SK_REG_STATUS, 1 << `SK_STATUS_CMD_HALTED);
@@ -583,7 +627,7 @@ task automatic test_illegal_command_halt();
   c[3:0] = 4'd5 + $urandom % 11;
   halt_case(c, `SK_EVT_ILLEGAL_COMMAND, `SK_ILC_OPCODE, 0, 1);
   c = cmd_inv_device(7);
-  c[8 + $urandom % 8] = 1;
+  c[8+$urandom%8] = 1;
   halt_case(c, `SK_EVT_ILLEGAL_COMMAND, `SK_ILC_RESERVED, 0, 2);
   c = cmd_inv_pages(3, 0, 0, 5, 0, 64'h1000, 21);
   halt_case(c, `SK_EVT_ILLEGAL_COMMAND, `SK_ILC_RANGE, 0, 3);
@@ -600,7 +644,7 @@ task automatic test_illegal_command_halt();
     bit [127:0] batch[$];
     int offset;
     event_t e;
-    error_line[(FLAG_BASE + 52'h700) >> 4] = 1;
+    error_line[(FLAG_BASE+52'h700)>>4] = 1;
     offset = cmd_tail * 16;
     batch.push_back(cmd_completion_wait(1, 1, 32'h77, FLAG_BASE + 52'h700));
     cmd_post(batch);
@@ -709,16 +753,16 @@ task automatic test_axi_error_table_read();
   // error on the leaf table line of one page, three requesters at once
   t = targets[0][0];
   collect_path(0, t);
-  line = path_entries[path_entries.size() - 1];
+  line = path_entries[path_entries.size()-1];
   error_line[line[51:4]] = 1;
   for (int r = 0; r < 3; r++) rc.send(r, 0, 0, t.va, 8, r == 2, `SK_KIND_UNTRANSLATED);
   rc.send(0, 0, 0, t.va, 8, 0, `SK_KIND_ATS);
   rc.wait_responses();
 
   // device-entry and pasid-entry read errors
-  error_line[(DT_BASE + 52'(6 * 32 + 16)) >> 4] = 1;
+  error_line[(DT_BASE+52'(6*32+16))>>4] = 1;
   rc.send(6, 0, 0, t.va, 8, 0, `SK_KIND_UNTRANSLATED);
-  error_line[(groups[1].pt_ptr + 52'h10) >> 4] = 1;
+  error_line[(groups[1].pt_ptr+52'h10)>>4] = 1;
   rc.send(4, 1, 1, targets[1][$].va, 8, 0, `SK_KIND_UNTRANSLATED);
   rc.wait_responses();
 
@@ -763,7 +807,7 @@ task automatic test_pde_next_level_not_lower();
       va = 64'h12_3456_7000 + 64'(variant) * 64'h1000;
       void'(map_page(0, 0, 0, groups[g].s2_root, 4, va, random_pa(), 1, 1, 1, 0));
       collect_path(g, '{0, 0, va});
-      address = path_entries[4 - level];
+      address = path_entries[4-level];
       e = read64(address);
       case (variant)
         0: e[11:9] = level;
@@ -791,7 +835,7 @@ task automatic test_pde_next_level_not_lower();
       bit [51:0] address;
       bit [63:0] e;
       collect_path(g, targets[g][i]);
-      address = path_entries[path_entries.size() / 2];
+      address = path_entries[path_entries.size()/2];
       e = read64(address);
       if (e[11:9] != 0) e[11:9] = 6;
       write64(address, e);
@@ -854,10 +898,9 @@ task automatic test_backpressure_all_ports();
     random_request();
     if (n % 60 == 59) begin
       bit [127:0] batch[$];
-      bit [15:0] rid;
-      rid = rid_list[$urandom % rid_list.size()];
-      batch.push_back(cmd_inv_iotlb(rid, chance(50), $urandom % 4, chance(30),
-                                    64'h0080_0000, 23));
+      bit [ 15:0] rid;
+      rid = rid_list[$urandom%rid_list.size()];
+      batch.push_back(cmd_inv_iotlb(rid, chance(50), $urandom % 4, chance(30), 64'h0080_0000, 23));
       batch.push_back(cmd_inv_pages(1 + $urandom % 6, 1, 0, 0, 1, 0, 0));
       batch.push_back(cmd_completion_wait(1, 1, 32'(n), FLAG_BASE + 52'h40));
       cmd_post(batch);

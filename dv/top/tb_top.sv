@@ -259,18 +259,32 @@ module tb_top;
 
   // outputs stay quiet in reset and in the first cycle after it
   always @(posedge clk) begin
-    reset_seen <= reset_seen || !rst_n;
+    reset_seen  <= reset_seen || !rst_n;
     first_cycle <= !rst_n;
     if (reset_seen && (!rst_n || first_cycle) &&
         (s_req_ready || m_rsp_valid || s_rel_ready || m_atsi_valid || s_atsc_ready || arvalid ||
          awvalid || wvalid || rready || bready || pready || irq))
-      fail($sformatf({"output high %s: s_req_ready %b ",
-                      "m_rsp_valid %b s_rel_ready %b m_atsi_valid %b s_atsc_ready %b arvalid %b ",
-                      "awvalid %b wvalid %b rready %b bready %b pready %b irq %b"},
-                     rst_n ? "in the first cycle after reset" :
-                     (first_cycle ? "in reset" : "in the first cycle of reset"), s_req_ready,
-                     m_rsp_valid, s_rel_ready, m_atsi_valid, s_atsc_ready, arvalid, awvalid,
-                     wvalid, rready, bready, pready, irq));
+      fail($sformatf(
+           {
+             "output high %s: s_req_ready %b ",
+             "m_rsp_valid %b s_rel_ready %b m_atsi_valid %b s_atsc_ready %b arvalid %b ",
+             "awvalid %b wvalid %b rready %b bready %b pready %b irq %b"
+           },
+           rst_n ? "in the first cycle after reset" :
+                     (first_cycle ? "in reset" : "in the first cycle of reset"),
+           s_req_ready,
+           m_rsp_valid,
+           s_rel_ready,
+           m_atsi_valid,
+           s_atsc_ready,
+           arvalid,
+           awvalid,
+           wvalid,
+           rready,
+           bready,
+           pready,
+           irq
+           ));
     if (rst_n && !first_cycle && reset_seen && (!s_rel_ready || !s_atsc_ready || !pready))
       fail("s_rel_ready, s_atsc_ready or pready low outside reset");
   end
