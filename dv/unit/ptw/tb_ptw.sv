@@ -425,10 +425,8 @@ module tb_ptw;
     if (slots[s].stale && (wa_kind == `SK_WACK_JOIN || wa_kind == `SK_WACK_RESULT)) begin
       fail($sformatf("stale request of slot %0d took kind %0d", s, wa_kind));
     end
-    if (contained_now.exists(
-            slots[s].rid
-        ) && (wa_kind == `SK_WACK_JOIN || wa_kind == `SK_WACK_RESULT ||
-              (wa_kind == `SK_WACK_START && !prev_wr_rsv))) begin
+    // no test here keeps misses coming long enough to defer a containment-bit read
+    if (contained_now.exists(slots[s].rid) && wa_kind != `SK_WACK_CONTAINED) begin
       fail($sformatf("contained rid %0d got kind %0d", slots[s].rid, wa_kind));
     end
     case (wa_kind)
@@ -774,10 +772,12 @@ module tb_ptw;
   endtask
 
   task automatic add_ctx(int domain, bit [19:0] pasid, int depth, bit nested, bit bad);
-    ctx_cfg[ctx_key(
-        16'(domain), pasid
-    )] =
-    '{root: nested ? new_gpa_table() : new_table(), depth: depth, bad: bad};
+    ctx_cfg_t x;
+    set_guest_depth(dom_depth[domain]);
+    x.root = nested ? new_gpa_table() : new_table();
+    x.depth = depth;
+    x.bad = bad;
+    ctx_cfg[ctx_key(16'(domain), pasid)] = x;
   endtask
 
   function automatic bit [51:0] random_vpn(int depth);
@@ -959,7 +959,9 @@ module tb_ptw;
 
   // the same page asked every cycle across a walk and its delivery
   task automatic phase_joins();
+    int results;
     $display("phase: joins around delivery");
+    results = stat_kind[`SK_WACK_RESULT];
     add_domain(140, 4);
     add_rid(240, 140, `SK_MODE_S2);
     add_rid(241, 140, `SK_MODE_S2);
@@ -971,6 +973,7 @@ module tb_ptw;
       for (int k = 0; k < 120; k++) push_req((k % 3) ? 240 : 241, 0, vpn, (k % 17) == 5);
       wait_idle(50000, "joins");
     end
+    if (stat_kind[`SK_WACK_RESULT] == results) fail("no request took a held result");
   endtask
 
   // an axi error on a read that three joined requests share
@@ -1038,6 +1041,7 @@ module tb_ptw;
     bit [51:0] vpn;
     bit [51:0] shared;
     int seen;
+    int rewaits;
     $display("phase: fault containment");
     faulty = 16'h8270;
     joiner = 16'h8271;
@@ -1050,13 +1054,18 @@ module tb_ptw;
     // the first rid faults on every page but one, whose walk the second rid joins
     shared = 52'h0_0000_0000_1000;
     build_plain(dom_root[170], 3, shared, 0, 0);
+    rewaits = stat_rewait;
     push_req(faulty, 0, shared);
     for (int n = 0; n < 6; n++) push_req(joiner, 0, shared);
-    for (int n = 0; n < 40; n++) begin
+    // new misses keep arriving across the moment of containment
+    issue_gap_pct = 70;
+    for (int n = 0; n < 56; n++) begin
       vpn = {25'h0, 9'(n + 10), 18'h0};
       push_req(faulty, 0, vpn);
     end
     wait_idle(100000, "contain");
+    issue_gap_pct = 0;
+    if (stat_rewait == rewaits) fail("no walk was cut at containment");
     if (!contained_now.exists(faulty)) fail("faulting rid was not contained");
     if (contained_ever.exists(joiner)) fail("joining rid contained");
     seen = stat_kind[`SK_WACK_CONTAINED];
@@ -1119,6 +1128,126 @@ module tb_ptw;
     issue_gap_pct = 0;
   endtask
 
+  // table that holds the entry for ia at the last level of one stage
+  function automatic void find_leaf(bit [39:0] root, int depth, bit [51:0] ia,
+                                    output bit [39:0] table_ppn, output int level);
+    table_ppn = root;
+    level = depth;
+    for (int n = 0; n < 6; n++) begin
+      bit [63:0] e;
+      bit err;
+      e = read_entry(table_ppn, index_of(ia, level), err);
+      if (e[11:9] == 0 || !e[0]) return;
+      table_ppn = e[51:12];
+      level = int'(e[11:9]);
+    end
+  endfunction
+
+  // guest page of the stage-1 table at the given level on the path of ia
+  function automatic bit s1_table_gpa(int domain, bit [39:0] s1_root, int s1_depth, bit [51:0] ia,
+                                      int want, output bit [39:0] gpa);
+    int level;
+    gpa   = s1_root;
+    level = s1_depth;
+    for (int n = 0; n < 6; n++) begin
+      step_t t;
+      bit [63:0] e;
+      bit err;
+      if (level == want) return 1;
+      t = s2_table(dom_root[domain], dom_depth[domain], gpa);
+      if (t.status != `SK_ST_OK) return 0;
+      e = read_entry(t.ppn, index_of(ia, level), err);
+      if (!e[0] || e[11:9] == 0 || e[11:9] >= level) return 0;
+      gpa   = e[51:12];
+      level = int'(e[11:9]);
+    end
+    return 0;
+  endfunction
+
+  // tables change under cached walks, and an invalidation must hide the old ones
+  task automatic phase_change();
+    bit [51:0] host_vpn;
+    bit [51:0] guest_vpn;
+    bit [39:0] root_entry_table;
+    bit [39:0] table_ppn;
+    bit [39:0] gpa;
+    int level;
+    bit [63:0] e;
+    bit err;
+    $display("phase: tables changed behind an invalidation");
+    add_domain(195, 4);
+    add_rid(295, 195, `SK_MODE_S2);
+    add_domain(196, 3);
+    add_rid(296, 196, `SK_MODE_NESTED);
+    add_ctx(196, 20'h0, 3, 1, 0);
+    spa_pct = 0;
+    for (int n = 0; n < 4; n++) begin
+      host_vpn = random_vpn(4) & 52'h0_0000_FFFF_FFFF;
+      build_plain(dom_root[195], 4, host_vpn, 0, 0);
+      guest_vpn = random_vpn(3) & 52'h0_0000_07FF_FFFF;
+      build_nested(dom_root[196], 3, ctx_cfg[ctx_key(16'd196, 20'h0)].root, 3, guest_vpn, 0, 0);
+      push_req(295, 0, host_vpn);
+      push_req(295, 0, host_vpn ^ 52'h1);
+      push_req(295, 0, host_vpn ^ 52'h200);
+      push_req(296, 0, guest_vpn);
+      push_req(296, 0, guest_vpn ^ 52'h1);
+      wait_idle(20000, "change, first walks");
+
+      // stage 2 only: a new level-2 table under the cached level-3 entry
+      e = read_entry(dom_root[195], index_of(host_vpn, 4), err);
+      root_entry_table = e[51:12];
+      e = read_entry(root_entry_table, index_of(host_vpn, 3), err);
+      if (e[0] && e[11:9] == 2) begin
+        write_entry(root_entry_table, index_of(host_vpn, 3), make_entry(1, 1, 1, 2, new_table()));
+        build_plain(dom_root[195], 4, host_vpn, 0, 0);
+      end
+
+      // nested: the stage-1 level-1 table moves to another, empty system page
+      if (s1_table_gpa(196, ctx_cfg[ctx_key(16'd196, 20'h0)].root, 3, guest_vpn, 1, gpa)) begin
+        find_leaf(dom_root[196], 3, {12'h0, gpa}, table_ppn, level);
+        e = read_entry(table_ppn, index_of({12'h0, gpa}, level), err);
+        if (e[0] && e[11:9] == 0) begin
+          e[51:12] = random_page(level);
+          write_entry(table_ppn, index_of({12'h0, gpa}, level), e);
+        end
+      end
+
+      invalidate(`SK_INV_PAGES, 0, 1);
+      push_req(295, 0, host_vpn);
+      push_req(295, 0, host_vpn ^ 52'h1);
+      push_req(295, 0, host_vpn ^ 52'h200);
+      push_req(296, 0, guest_vpn);
+      push_req(296, 0, guest_vpn ^ 52'h1);
+      wait_idle(20000, "change, second walks");
+    end
+    spa_pct = 50;
+  endtask
+
+  // a walk that overlaps an invalidation reads the old tables, and must not leave them cached
+  task automatic phase_stale_fill();
+    bit [51:0] vpn;
+    $display("phase: walk across a table change");
+    add_domain(197, 4);
+    add_rid(297, 197, `SK_MODE_S2);
+    u_mem.lat_min = 100;
+    u_mem.lat_max = 100;
+    for (int n = 0; n < 3; n++) begin
+      vpn = random_vpn(4) & 52'h0_0000_FFFF_FFFF;
+      build_plain(dom_root[197], 4, vpn, 0, 0);
+      invalidate(`SK_INV_PAGES, 0, 1);
+      push_req(297, 0, vpn);
+      repeat (150) @(posedge clk);
+      write_entry(dom_root[197], index_of(vpn, 4), make_entry(1, 1, 1, 3, new_table()));
+      build_plain(dom_root[197], 4, vpn, 0, 0);
+      invalidate(`SK_INV_PAGES, 0, 1);
+      wait_idle(20000, "walk across a change");
+      push_req(297, 0, vpn);
+      wait_idle(20000, "walk after a change");
+    end
+    u_mem.lat_min = 2;
+    u_mem.lat_max = 30;
+  endtask
+
   // more requesters than counter entries, half of them in the upper bank
   task automatic phase_many_rids();
     $display("phase: many requesters");
@@ -1178,6 +1307,8 @@ module tb_ptw;
     phase_deepest();
     phase_contain();
     phase_random(600);
+    phase_change();
+    phase_stale_fill();
     phase_many_rids();
     phase_reset();
 

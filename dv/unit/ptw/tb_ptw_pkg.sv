@@ -232,9 +232,28 @@ package tb_ptw_pkg;
     return 40'(next_table_ppn);
   endfunction
 
+  // guest pages stay inside what the stage-2 depth covers, most of the time
+  int gpa_bits = 40;
+
+  function automatic void set_guest_depth(int s2_depth);
+    gpa_bits = (9 * s2_depth < 40) ? 9 * s2_depth : 40;
+  endfunction
+
+  function automatic bit [39:0] guest_mask();
+    if (($urandom % 50) == 0) return 40'hFF_FFFF_FFFF;
+    return (40'h1 << gpa_bits) - 1;
+  endfunction
+
   function automatic bit [39:0] new_gpa_table();
     next_gpa_ppn += 1 + ($urandom % 3);
-    return 40'(next_gpa_ppn);
+    return 40'(next_gpa_ppn) & guest_mask();
+  endfunction
+
+  function automatic bit [39:0] guest_page(int level);
+    bit [39:0] p;
+    p = {$urandom, $urandom} & guest_mask();
+    if (level > 1) p &= ~((40'h1 << (9 * (level - 1))) - 1);
+    return p;
   endfunction
 
   function automatic bit [39:0] random_page(int level);
@@ -284,7 +303,7 @@ package tb_ptw_pkg;
       endcase
     end
     if (level <= 4 && (level == 1 || ($urandom % 100) < leaf_pct)) begin
-      return make_entry(1, r, w, 0, random_page(level));
+      return make_entry(1, r, w, 0, gpa_tables ? guest_page(level) : random_page(level));
     end
     nl = level - 1;
     if (level >= 3 && ($urandom % 3) == 0) begin
@@ -342,6 +361,7 @@ package tb_ptw_pkg;
     bit [39:0] table_spa;
     int level;
     bit ok;
+    set_guest_depth(s2_depth);
     table_gpa = s1_root;
     level = s1_depth;
     for (int n = 0; n < 6; n++) begin
@@ -395,6 +415,7 @@ package tb_ptw_pkg;
   function automatic void build_deepest(bit [39:0] s2_root, int s2_depth, bit [39:0] s1_root,
                                         int s1_depth, bit [51:0] ia);
     bit [39:0] table_gpa;
+    set_guest_depth(s2_depth);
     table_gpa = s1_root;
     for (int level = s1_depth; level >= 1; level--) begin
       bit [39:0] next;
