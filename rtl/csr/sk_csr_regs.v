@@ -100,15 +100,6 @@ module sk_csr_regs (
   reg [`SK_PA_W-1:MSI_SHIFT] msi_addr_reg;
   reg [                31:0] msi_data_reg;
 
-  reg                        cmd_head_wr_reg;
-  reg [           OFF_W-1:0] cmd_head_reg;
-  reg                        evt_tail_wr_reg;
-  reg [           OFF_W-1:0] evt_tail_reg;
-  reg                        halt_clr_reg;
-  reg                        ovf_clr_reg;
-  reg                        err_clr_reg;
-  reg                        drop_clr_reg;
-  reg [       `SK_IRQ_W-1:0] irq_clr_reg;
 
   // read view of the addressed register
   reg [          DATA_W-1:0] read_data;
@@ -276,38 +267,21 @@ module sk_csr_regs (
     end
   end
 
-  // side-effect pulses, one cycle after the access phase
+  // side-effect pulses leave in the access phase, so the units have applied them
+  // by the setup phase of the next transfer and a read-back sees the result
   wire write_status = write_access && (addr_reg == `SK_REG_STATUS);
   wire write_irq_status = write_access && (addr_reg == `SK_REG_IRQ_STATUS);
   wire [`SK_IRQ_W-1:0] ones_written = s_apb_pwdata[`SK_IRQ_W-1:0] & strb_mask[`SK_IRQ_W-1:0];
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cmd_head_wr_reg <= 1'b0;
-      cmd_head_reg    <= {OFF_W{1'b0}};
-      evt_tail_wr_reg <= 1'b0;
-      evt_tail_reg    <= {OFF_W{1'b0}};
-      halt_clr_reg    <= 1'b0;
-      ovf_clr_reg     <= 1'b0;
-      err_clr_reg     <= 1'b0;
-      drop_clr_reg    <= 1'b0;
-      irq_clr_reg     <= {`SK_IRQ_W{1'b0}};
-    end else begin
-      cmd_head_wr_reg <= write_access && (addr_reg == `SK_REG_CMD_HEAD) && cmd_idle;
-      evt_tail_wr_reg <= write_access && (addr_reg == `SK_REG_EVT_TAIL) && evt_idle;
-      halt_clr_reg    <= write_status && ones_written[`SK_STATUS_CMD_HALTED];
-      ovf_clr_reg     <= write_status && ones_written[`SK_STATUS_EVT_OVERFLOW];
-      err_clr_reg     <= write_status && ones_written[`SK_STATUS_EVT_ERROR];
-      drop_clr_reg    <= write_access && (addr_reg == `SK_REG_DROP_COUNT);
-      irq_clr_reg     <= {`SK_IRQ_W{write_irq_status}} & ones_written[`SK_IRQ_W-1:0];
-      if (write_access && (addr_reg == `SK_REG_CMD_HEAD) && cmd_idle) begin
-        cmd_head_reg <= write_data[`SK_RING_OFF_W-1:OFF_SHIFT];
-      end
-      if (write_access && (addr_reg == `SK_REG_EVT_TAIL) && evt_idle) begin
-        evt_tail_reg <= write_data[`SK_RING_OFF_W-1:OFF_SHIFT];
-      end
-    end
-  end
+  assign cfg_cmd_head_wr    = write_access && (addr_reg == `SK_REG_CMD_HEAD) && cmd_idle;
+  assign cfg_cmd_head       = {write_data[`SK_RING_OFF_W-1:OFF_SHIFT], {OFF_SHIFT{1'b0}}};
+  assign cfg_evt_tail_wr    = write_access && (addr_reg == `SK_REG_EVT_TAIL) && evt_idle;
+  assign cfg_evt_tail       = {write_data[`SK_RING_OFF_W-1:OFF_SHIFT], {OFF_SHIFT{1'b0}}};
+  assign cfg_halt_clr       = write_status && ones_written[`SK_STATUS_CMD_HALTED];
+  assign cfg_ovf_clr        = write_status && ones_written[`SK_STATUS_EVT_OVERFLOW];
+  assign cfg_err_clr        = write_status && ones_written[`SK_STATUS_EVT_ERROR];
+  assign cfg_drop_clr       = write_access && (addr_reg == `SK_REG_DROP_COUNT);
+  assign cfg_irq_clr        = {`SK_IRQ_W{write_irq_status}} & ones_written[`SK_IRQ_W-1:0];
 
   assign s_apb_pready       = ready_reg;
   assign s_apb_prdata       = rdata_reg;
@@ -325,19 +299,10 @@ module sk_csr_regs (
   assign cfg_cmd_base       = cmd_base_reg;
   assign cfg_cmd_log        = cmd_log_reg;
   assign cfg_cmd_tail       = {cmd_tail_reg, {OFF_SHIFT{1'b0}}};
-  assign cfg_cmd_head_wr    = cmd_head_wr_reg;
-  assign cfg_cmd_head       = {cmd_head_reg, {OFF_SHIFT{1'b0}}};
-  assign cfg_halt_clr       = halt_clr_reg;
   assign cfg_evt_base       = evt_base_reg;
   assign cfg_evt_log        = evt_log_reg;
   assign cfg_evt_head       = {evt_head_reg, {OFF_SHIFT{1'b0}}};
-  assign cfg_evt_tail_wr    = evt_tail_wr_reg;
-  assign cfg_evt_tail       = {evt_tail_reg, {OFF_SHIFT{1'b0}}};
   assign cfg_msi_addr       = {msi_addr_reg, {MSI_SHIFT{1'b0}}};
   assign cfg_msi_data       = msi_data_reg;
-  assign cfg_irq_clr        = irq_clr_reg;
-  assign cfg_ovf_clr        = ovf_clr_reg;
-  assign cfg_err_clr        = err_clr_reg;
-  assign cfg_drop_clr       = drop_clr_reg;
 
 endmodule
