@@ -350,7 +350,6 @@ package sk_ref_pkg;
 
     // translated requests use the device permissions alone
     if (kind == `SK_KIND_TRANSLATED) begin
-      if (va[63:52] != 0) return pred_abort(`SK_EVT_IO_PAGE_FAULT, `SK_PF_HIGH_BITS);
       if (!(write ? d.w : d.r)) return pred_abort(`SK_EVT_IO_PAGE_FAULT, `SK_PF_ACCESS);
       p = pred_abort(4'd0, 8'h00);
       p.abort = 1'b0;
