@@ -1287,8 +1287,8 @@ module tb_ptw;
 
   initial begin
     int seed;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    // the simulator seed drives the stimulus unless +seed names another
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     for (int w = 0; w < WALKERS; w++) wk[w].busy = 0;
     for (int s = 0; s < SLOTS; s++) slots[s].state = S_FREE;
     repeat (5) @(posedge clk);
