@@ -459,7 +459,7 @@ module sk_ptw_engine (
     end
   end
 
-  // pg for a walk-cache hit, table and permissions come from the RAM
+  // progress for a walk-cache hit, table and permissions come from the ram
   wire [`SK_PG_W-1:0] hit_pg;
   assign hit_pg[`SK_PG_IDX_LO-1:0] = {
     e1_pg_reg[`SK_PG_IDX_LO-1:`SK_PG_STEP+1], `SK_PTW_STEP_DECODE, e1_pg_reg[`SK_PG_STEP-1:0]
