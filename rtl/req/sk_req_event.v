@@ -46,7 +46,7 @@ module sk_req_event (
     reason_reg      <= sel_reason;
     rid_reg         <= sel_rid;
     pasid_valid_reg <= sel_pasid_valid;
-    pasid_reg       <= sel_pasid;
+    pasid_reg       <= sel_pasid_valid ? sel_pasid : {`SK_PASID_W{1'b0}};
     write_reg       <= sel_write;
     addr_reg        <= sel_addr;
   end
