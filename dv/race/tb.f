@@ -1,0 +1,11 @@
++incdir+rtl
+-f rtl/sk_iommu.f
++incdir+dv/top
+dv/top/sk_ref_pkg.sv
+dv/top/sk_tables_pkg.sv
+dv/top/sk_tb_pkg.sv
+dv/top/sk_tb_mem.sv
+dv/top/sk_tb_rc.sv
+dv/top/sk_tb_apb.sv
++incdir+dv/race
+dv/race/tb_race.sv
