@@ -40,7 +40,7 @@ module req_tlb_bfm (
     map_t m;
   } op_t;
 
-  // 0 random, 1 micro-tlb, 2 iotlb, 3 miss
+  // 0 random, 1 micro-tlb, 2 iotlb, 3 miss, 4 either tlb
   int force_where = 0;
   // one page that always misses
   logic [`SK_VA_W-1:0] miss_page = '1;
@@ -76,7 +76,11 @@ module req_tlb_bfm (
         if (c.valid && c2_hit && translating(d.mode) &&
             (c.kind == `SK_KIND_UNTRANSLATED || c.kind == `SK_KIND_ATS)) begin
           c.m = translate(d.domain, c.pasid_valid ? c.pasid : '0, c.addr);
-          if (c.m.status == `SK_ST_OK) c.where = force_where != 0 ? force_where : 1 + ($urandom % 3);
+          if (c.m.status == `SK_ST_OK) begin
+            if (force_where == 0) c.where = 1 + ($urandom % 3);
+            else if (force_where == 4) c.where = 1 + ($urandom % 2);
+            else c.where = force_where;
+          end
           if (c.addr[`SK_VA_W-1:12] == miss_page[`SK_VA_W-1:12]) c.where = 3;
         end
         st[3] <= c;

@@ -379,6 +379,8 @@ module tb_req;
   int seen_events[string];
 
   longint now = 0;
+  bit trace_on;
+  initial trace_on = $test$plusargs("trace");
   longint seq = 0;
   int fences_accepted = 0;
   int errors = 0;
@@ -406,8 +408,9 @@ module tb_req;
 
   function automatic string event_key(input logic [`SK_EVT_TYPE_W-1:0] t,
                                       input logic [`SK_REASON_W-1:0] reason, input req_t q);
-    return $sformatf("%0d/%0h/%0d/%0d/%0h/%0d/%h", t, reason, q.rid, q.pasid_valid, q.pasid,
-                     q.write, q.addr);
+    // a request without a pasid is logged with pasid 0
+    return $sformatf("%0d/%0h/%0d/%0d/%0h/%0d/%h", t, reason, q.rid, q.pasid_valid,
+                     q.pasid_valid ? q.pasid : '0, q.write, q.addr);
   endfunction
 
   function automatic void fail(input string msg);
@@ -587,6 +590,7 @@ module tb_req;
               t, e.q.rid, e.q.kind, e.q.write, e.q.addr, m_rsp_status, m_rsp_addr, m_rsp_size,
               m_rsp_read_ok, m_rsp_write_ok, x.abort, x.addr, x.size, x.read_ok, x.write_ok));
         if (x.ev_valid) exp_events[event_key(x.ev_type, x.ev_reason, e.q)]++;
+        if (x.ev_valid && trace_on) $display("%0d expect event %s", now, event_key(x.ev_type, x.ev_reason, e.q));
         lat_last = int'(now - e.t0);
         lat_sum += lat_last;
         if (lat_last > lat_max) lat_max = lat_last;
@@ -649,6 +653,7 @@ module tb_req;
       q.write = ev_write;
       q.addr = ev_addr;
       seen_events[event_key(ev_type, ev_reason, q)]++;
+      if (trace_on) $display("%0d seen event %s", now, event_key(ev_type, ev_reason, q));
       events_seen++;
     end
   end
@@ -745,17 +750,15 @@ module tb_req;
     end
   end
 
-  // optional trace
-  bit trace_on;
-  initial trace_on = $test$plusargs("trace");
+
   always @(posedge clk) begin
     if (trace_on && rst_n) begin
       if (s_req_valid && s_req_ready)
-        $display("%0d req tag %0d rid %0d addr %h w %0d kind %0d", now, drive.tag, drive.rid, drive.addr,
-                 drive.write, drive.kind);
+        $display("%0d req tag %0d rid %0d addr %h w %0d kind %0d pasid %0d/%0h", now, drive.tag, drive.rid,
+                 drive.addr, drive.write, drive.kind, drive.pasid_valid, drive.pasid);
       if (p1_op != 0)
-        $display("%0d p1 op %0d slot %0d rid %0d cbuf %0d/%0d", now, p1_op, p1_slot, p1_rid,
-                 p1_cbuf_valid, p1_cbuf);
+        $display("%0d p1 op %0d slot %0d rid %0d cbuf %0d/%0d pasid %0d/%0h", now, p1_op, p1_slot, p1_rid,
+                 p1_cbuf_valid, p1_cbuf, p1_pasid_valid, p1_pasid);
       if (c2_hit) $display("%0d c2 hit status %0d", now, c2_status);
       if (t3_hit) $display("%0d t3 hit", now);
       if (t5_hit) $display("%0d t5 hit", now);
@@ -777,7 +780,9 @@ module tb_req;
                              dl_rewait_others);
       if (m_rsp_valid && m_rsp_ready)
         $display("%0d rsp tag %0d status %0d addr %h", now, m_rsp_tag, m_rsp_status, m_rsp_addr);
-      if (ev_valid) $display("%0d ev type %0d reason %0h rid %0d", now, ev_type, ev_reason, ev_rid);
+      if (ev_valid)
+        $display("%0d ev type %0d reason %0h rid %0d pasid %0d/%0h grant %h", now, ev_type, ev_reason, ev_rid,
+                 ev_pasid_valid, ev_pasid, u_dut.u_table.ev_grant);
     end
   end
 
@@ -965,6 +970,39 @@ module tb_req;
     u_tlb.mnt_percent = 3;
   endtask
 
+  // all-hit traffic from two requesters with the port always ready
+  task automatic test_throughput();
+    int start_count;
+    longint start_time;
+    int lat;
+    real rate;
+    $display("throughput: all hits");
+    u_ctx.evict_percent = 0;
+    u_tlb.mnt_percent = 0;
+    u_tlb.force_where = 4;
+    rsp_ready_percent = 100;
+    single(plain(0, good_page(0, 0), 0), lat);
+    single(plain(1, good_page(1, 0), 0), lat);
+    for (int i = 0; i < 3000; i++) begin
+      req_t q;
+      q = plain(i % 2, good_page(i % 2, i % 8), (i / 2) % 2);
+      if (!dte_table[i % 2].r && !q.write) q.write = 1;
+      if (!dte_table[i % 2].w && q.write) q.write = 0;
+      directed_q.push_back(q);
+    end
+    cycles(200);
+    start_count = responded;
+    start_time = now;
+    cycles(2000);
+    rate = real'(responded - start_count) / real'(now - start_time);
+    $display("throughput: %0.3f responses per cycle", rate);
+    if (rate < 0.95) fail($sformatf("all-hit throughput %0.3f below 0.95", rate));
+    wait_idle(5000);
+    u_tlb.force_where = 0;
+    u_ctx.evict_percent = 2;
+    u_tlb.mnt_percent = 3;
+  endtask
+
   task automatic test_random(input int n, input int ready_percent);
     int target;
     $display("random: %0d requests, response port ready %0d%%", n, ready_percent);
@@ -1009,6 +1047,8 @@ module tb_req;
 
     test_latency();
     test_parking();
+    drain_and_fence();
+    test_throughput();
     drain_and_fence();
 
     test_random(3000, 100);
