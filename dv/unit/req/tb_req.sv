@@ -872,11 +872,13 @@ module tb_req;
       single(plain(0, a, i % 2), lat);
       if (lat != 4) fail($sformatf("micro-tlb hit latency %0d, expected 4", lat));
     end
+    $display("FIGURE req_hit_latency_utlb %0d limit 4", lat);
     u_tlb.force_where = 2;
     for (int i = 0; i < 4; i++) begin
       single(plain(0, a, i % 2), lat);
       if (lat != 6) fail($sformatf("iotlb hit latency %0d, expected 6", lat));
     end
+    $display("FIGURE req_hit_latency_iotlb %0d limit 7", lat);
     u_tlb.force_where = 3;
     single(plain(0, a, 0), lat);
     $display("latency: walk %0d cycles", lat);
@@ -995,7 +997,7 @@ module tb_req;
     start_time = now;
     cycles(2000);
     rate = real'(responded - start_count) / real'(now - start_time);
-    $display("throughput: %0.3f responses per cycle", rate);
+    $display("FIGURE req_throughput_all_hit %0.3f limit 0.95", rate);
     if (rate < 0.95) fail($sformatf("all-hit throughput %0.3f below 0.95", rate));
     wait_idle(5000);
     u_tlb.force_where = 0;
@@ -1037,6 +1039,7 @@ module tb_req;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     else seed = $urandom;
     build_world(seed);
+    $display("world seed %0d", seed);
     cfg_te = 1;
     fence_request = 0;
     for (int t = 0; t < TAGS; t++) tag_hold_until[t] = 0;
@@ -1104,8 +1107,8 @@ module tb_req;
         "ctx misses %0d refusals %0d replays %0d, ptw starts %0d joins %0d waits %0d results %0d contained %0d cut %0d releases %0d",
         u_ctx.misses, u_ctx.refusals, u_ctx.replays, u_ptw.starts, u_ptw.joins, u_ptw.waits,
         u_ptw.results, u_ptw.contained, u_ptw.cut, u_ptw.spare_releases);
-    if (errors == 0) $display("PASS tb_req seed %0d", seed);
-    else $error("FAIL tb_req seed %0d: %0d errors", seed, errors);
+    if (errors == 0) $display("TEST PASSED req");
+    else $error("TEST FAILED req: %0d errors", errors);
     $finish;
   end
 
