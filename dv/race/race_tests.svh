@@ -379,12 +379,833 @@ task automatic test_axi_error_joined_walk();
   finish_test();
 endtask
 
+// misses at every cycle offset around a walk's delivery
+
+task automatic test_join_at_delivery();
+  bit [51:0] root;
+  bit [63:0] pages[$];
+  int latency;
+  int covered[int];
+  int second_walks;
+  int serial;
+  start_block(16);
+  root = alloc_frame();
+  for (int n = 0; n < 48; n++) begin
+    pages.push_back(64'h1_0000_0000 + 64'(n) * 64'h20_0000 + 64'($urandom % 512) * 64'h1000);
+    map4k(root, 3, pages[n], random_pa(), 1, n % 3 != 0);
+  end
+  write_dte(1, stage2_dte(6, root, 3, 1, 1, 1));
+  write_dte(2, stage2_dte(6, root, 3, 1, 0, 1));
+  read_page(1, 0, 0, pages[0]);
+  read_page(2, 0, 0, pages[0]);
+  wait_idle();
+
+  mem_latency_min = 80;
+  mem_latency_max = 80;
+  serial = next_serial();
+  read_page(1, 0, 0, pages[1]);
+  wait_answered(serial);
+  latency = int'(records[serial].response - records[serial].accept);
+  wait_idle();
+
+  second_walks = 0;
+  for (int delay = latency - 14; delay <= latency + 14; delay++) begin
+    int first;
+    int other;
+    bit [63:0] va;
+    va = pages[2+delay-(latency-14)];
+    first = next_serial();
+    read_page(1, 0, 0, va);
+    wait_accepted(first);
+    while (cycle < records[first].accept + delay - 2) @(posedge clk);
+    other = next_serial();
+    case ((delay + latency) % 4)
+      0: send(2, 0, 0, va + 64'h40, 8, 0, `SK_KIND_UNTRANSLATED);
+      1: send(1, 0, 0, va + 64'h80, 16, 1, `SK_KIND_UNTRANSLATED);
+      2: send(2, 0, 0, va, 8, 0, `SK_KIND_ATS);
+      default: send(2, 0, 0, va + 64'hc0, 4, 1, `SK_KIND_UNTRANSLATED);
+    endcase
+    wait_answered(other);
+    wait_answered(first);
+    covered[int'(records[other].accept - records[first].response)]++;
+    if (table_reads_since(records[first].accept, leaf_entry(root, 3, va)) > 1) second_walks++;
+    wait_idle();
+  end
+  for (int offset = -3; offset <= 8; offset++)
+    if (!covered.exists(offset))
+      fail($sformatf("no miss accepted %0d cycles from the first response", offset));
+  $display("FIGURE join_at_delivery_second_walks %0d of 29", second_walks);
+  mem_latency_min = 50;
+  mem_latency_max = 300;
+  finish_test();
+endtask
+
+// joined requests on a read-only page each run their own access check
+
+task automatic test_joined_read_write_read_only();
+  bit [51:0] root;
+  bit [63:0] pages[$];
+  start_block(16);
+  root = alloc_frame();
+  for (int n = 0; n < 16; n++) begin
+    pages.push_back(64'h8_0000_0000 + 64'(n) * 64'h20_0000);
+    map4k(root, 3, pages[n], random_pa(), 1, 0);
+  end
+  write_dte(1, stage2_dte(2, root, 3, 1, 1, 1));
+  write_dte(2, stage2_dte(2, root, 3, 1, 1, 1));
+  read_page(1, 0, 0, pages[15]);
+  read_page(2, 0, 0, pages[15]);
+  wait_idle();
+  mem_latency_min = 100;
+  mem_latency_max = 100;
+
+  for (int round = 0; round < 14; round++) begin
+    bit [63:0] va;
+    va = pages[round];
+    case (round % 7)
+      0: begin
+        send(1, 0, 0, va, 8, 0, `SK_KIND_UNTRANSLATED);
+        send(1, 0, 0, va + 64'h10, 8, 1, `SK_KIND_UNTRANSLATED);
+      end
+      1: begin
+        send(1, 0, 0, va, 8, 1, `SK_KIND_UNTRANSLATED);
+        send(1, 0, 0, va + 64'h10, 8, 0, `SK_KIND_UNTRANSLATED);
+      end
+      2: begin
+        send(1, 0, 0, va, 8, 1, `SK_KIND_UNTRANSLATED);
+        send(2, 0, 0, va, 8, 1, `SK_KIND_ATS);
+      end
+      3: begin
+        send(2, 0, 0, va, 8, 0, `SK_KIND_ATS);
+        send(1, 0, 0, va + 64'h20, 8, 1, `SK_KIND_UNTRANSLATED);
+      end
+      4: begin
+        send(1, 0, 0, va, 8, 0, `SK_KIND_UNTRANSLATED);
+        send(2, 0, 0, va + 64'h30, 8, 1, `SK_KIND_UNTRANSLATED);
+        send(1, 0, 0, va, 8, 1, `SK_KIND_ATS);
+        send(2, 0, 0, va + 64'h40, 64, 1, `SK_KIND_UNTRANSLATED);
+      end
+      5: begin
+        send(1, 0, 0, va, 8, 1, `SK_KIND_UNTRANSLATED);
+        wait_cycles(20 + round);
+        send(2, 0, 0, va, 8, 0, `SK_KIND_UNTRANSLATED);
+      end
+      default: begin
+        send(2, 0, 0, va, 8, 0, `SK_KIND_UNTRANSLATED);
+        wait_cycles(60);
+        send(1, 0, 0, va, 8, 1, `SK_KIND_UNTRANSLATED);
+        send(1, 0, 0, va, 8, 1, `SK_KIND_ATS);
+      end
+    endcase
+    wait_responses(20000);
+    if (round == 6) begin
+      mem_latency_min = 30;
+      mem_latency_max = 30;
+    end
+  end
+
+  // the same pages again as hits
+  for (int round = 0; round < 7; round++) begin
+    send(1, 0, 0, pages[round], 8, 1, `SK_KIND_UNTRANSLATED);
+    send(2, 0, 0, pages[round], 8, 0, `SK_KIND_UNTRANSLATED);
+    send(1, 0, 0, pages[round], 8, 1, `SK_KIND_ATS);
+  end
+  mem_latency_min = 50;
+  mem_latency_max = 300;
+  finish_test();
+endtask
+
+// two requesters of one domain with different device permissions
+
+task automatic test_shared_domain_permissions();
+  bit [51:0] root;
+  bit [63:0] pages[$];
+  start_block(16);
+  root = alloc_frame();
+  for (int n = 0; n < 12; n++) begin
+    pages.push_back(64'h3_0000_0000 + 64'(n) * 64'h20_0000);
+    map4k(root, 3, pages[n], random_pa(), 1, n != 11);
+  end
+  write_dte(1, stage2_dte(8, root, 3, 1, 0, 1));
+  write_dte(2, stage2_dte(8, root, 3, 1, 1, 1));
+  write_dte(3, stage2_dte(8, root, 3, 0, 1, 0));
+  for (int r = 1; r <= 3; r++) send(r, 0, 0, pages[10], 8, r == 3, `SK_KIND_UNTRANSLATED);
+  wait_idle();
+  mem_latency_min = 120;
+  mem_latency_max = 120;
+
+  // joining one walk, read-only requester first and then last
+  for (int round = 0; round < 6; round++) begin
+    bit [63:0] va;
+    va = pages[round];
+    if (round % 2 == 0) begin
+      send(1, 0, 0, va, 8, 1, `SK_KIND_UNTRANSLATED);
+      send(2, 0, 0, va, 8, 1, `SK_KIND_UNTRANSLATED);
+      send(3, 0, 0, va, 8, 0, `SK_KIND_UNTRANSLATED);
+      send(1, 0, 0, va, 8, 0, `SK_KIND_ATS);
+    end else begin
+      send(2, 0, 0, va, 8, 1, `SK_KIND_UNTRANSLATED);
+      send(3, 0, 0, va, 8, 1, `SK_KIND_UNTRANSLATED);
+      send(1, 0, 0, va, 8, 1, `SK_KIND_UNTRANSLATED);
+      send(2, 0, 0, va, 8, 1, `SK_KIND_ATS);
+    end
+    if (round >= 4) send(1, 0, 0, va + 64'h100, 8, 0, `SK_KIND_UNTRANSLATED);
+    wait_responses(20000);
+    wait_cycles(600);
+  end
+
+  // the cached pages, in both orders
+  for (int round = 0; round < 6; round++) begin
+    send(round % 2 ? 2 : 1, 0, 0, pages[round], 8, 1, `SK_KIND_UNTRANSLATED);
+    send(round % 2 ? 1 : 2, 0, 0, pages[round], 8, 1, `SK_KIND_UNTRANSLATED);
+    send(3, 0, 0, pages[round], 8, 0, `SK_KIND_UNTRANSLATED);
+    send(3, 0, 0, pages[round], 8, 1, `SK_KIND_UNTRANSLATED);
+    send(round % 2 ? 1 : 2, 0, 0, pages[round], 8, 0, `SK_KIND_ATS);
+    send(1, 0, 0, pages[round], 8, 1, `SK_KIND_TRANSLATED);
+    send(2, 0, 0, pages[round], 8, 1, `SK_KIND_TRANSLATED);
+    wait_responses();
+    wait_cycles(600);
+  end
+
+  // a read-only page under a read-write requester
+  send(2, 0, 0, pages[11], 8, 1, `SK_KIND_UNTRANSLATED);
+  send(1, 0, 0, pages[11], 8, 0, `SK_KIND_UNTRANSLATED);
+  send(3, 0, 0, pages[11], 8, 1, `SK_KIND_UNTRANSLATED);
+  send(2, 0, 0, pages[11], 8, 0, `SK_KIND_ATS);
+  mem_latency_min = 50;
+  mem_latency_max = 300;
+  finish_test();
+endtask
+
+// a steady stream of misses with every walker busy
+
+task automatic test_walker_starvation();
+  bit [51:0] root;
+  int latency;
+  longint worst;
+  int worst_serial;
+  int first;
+  int bound;
+  start_block(64);
+  root = alloc_frame();
+  for (int n = 0; n < 512; n++) write64(root + 52'(n * 8), make_pte(1, 1, 1, 0, random_pa()));
+  for (int r = 0; r < 16; r++) write_dte(r, stage2_dte(16'(40 + r), root, 1));
+  for (int r = 0; r < 16; r++) read_page(r, 0, 0, 64'h0);
+  wait_idle();
+
+  // one read per walk, so a walker frees every latency plus a few cycles
+  latency = 100;
+  mem_latency_min = latency;
+  mem_latency_max = latency;
+  first = next_serial();
+  for (int n = 0; n < 1200; n++)
+    send(n % 16, 0, 0, 64'(1 + (n / 16) % 511) * 64'h1000 + 64'h40, 8, (n / 7) % 2,
+         `SK_KIND_UNTRANSLATED);
+  wait_responses(400000);
+
+  worst = 0;
+  worst_serial = first;
+  for (int s = first; s < records.size(); s++)
+    if (records[s].response - records[s].accept > worst) begin
+      worst = records[s].response - records[s].accept;
+      worst_serial = s;
+    end
+  // 64 slots on 8 walkers, oldest first: nine walk times with margin
+  bound = 12 * (latency + 25);
+  $display("FIGURE walker_starvation_max_wait %0d bound %0d (request %0d)", worst, bound,
+           worst_serial);
+  if (worst > bound) fail($sformatf("request %0d waited %0d cycles, above %0d", worst_serial,
+                                    worst, bound));
+  mem_latency_min = 50;
+  mem_latency_max = 300;
+  finish_test();
+endtask
+
+// sixty-four domains at one I/O virtual address
+
+task automatic test_throughput_shared_iova();
+  bit [63:0] va;
+  longint start;
+  int counted;
+  real rate;
+  start_block(64);
+  va = 64'h0123_4000;
+  for (int r = 0; r < 64; r++) begin
+    bit [51:0] root;
+    root = alloc_frame();
+    map4k(root, 2, va, random_pa());
+    map4k(root, 2, va + 64'h1000, random_pa());
+    write_dte(r, stage2_dte(16'(100 + r * 7), root, 2));
+  end
+  for (int r = 0; r < 64; r++) read_page(r, 0, 0, va);
+  wait_idle();
+  for (int r = 0; r < 64; r++) read_page(r, 0, 0, va + 64'h10);
+  wait_idle();
+
+  mem_latency_min = 50;
+  mem_latency_max = 300;
+  for (int n = 0; n < 13000; n++)
+    send(n % 64, 0, 0, va + 64'($urandom % 64) * 64, 64, $urandom % 2, `SK_KIND_UNTRANSLATED);
+  wait_cycles(1500);
+  start = cycle;
+  counted = rc.responses;
+  wait_cycles(10000);
+  rate = real'(rc.responses - counted) / 10000.0;
+  $display("FIGURE throughput_shared_iova %0.3f limit 0.95", rate);
+  if (rate < 0.95) fail($sformatf("throughput %0.3f responses per cycle, below 0.95", rate));
+  finish_test();
+endtask
+
+// a stage-2 invalidation with the stage-1 root cached in PASID contexts
+
+task automatic test_stage2_invalidate_pasid_context();
+  group_t g;
+  target_t picked[$];
+  int pasid;
+  start_block(16);
+  rc.check_enable = 0;
+  build_nested(0, 8, 4);
+  g = groups[0];
+  write_dte(1, group_dte(0, 1, 1, 1));
+  write_dte(2, group_dte(0, 1, 1, 1));
+  pasid = 3;
+  while (pasid > 0) begin
+    foreach (targets[0][i]) if (targets[0][i].pasid == pasid) picked.push_back(targets[0][i]);
+    if (picked.size() > 0) break;
+    pasid--;
+  end
+  foreach (picked[i]) read_page(1, picked[i].pasid_valid, picked[i].pasid, picked[i].va);
+  foreach (targets[0][i])
+    read_page(2, targets[0][i].pasid_valid, targets[0][i].pasid, targets[0][i].va);
+  wait_idle();
+
+  for (int round = 0; round < 3; round++) begin
+    bit [127:0] entry;
+    bit [51:0] guest_root;
+    bit [51:0] old_frame;
+    bit [51:0] new_frame;
+    bit [51:0] leaf;
+    bit [63:0] e;
+    longint done;
+    int stray;
+    entry = read_line(g.pt_ptr + 52'(pasid * 16));
+    guest_root = {entry[`SK_PASID_ROOT_HI:`SK_PASID_ROOT_LO], 12'h000};
+    leaf = leaf_entry(g.s2_root, g.s2_depth, {12'h0, guest_root});
+    e = read64(leaf);
+    old_frame = {e[`SK_PTE_ADDR_HI:`SK_PTE_ADDR_LO], 12'h000};
+
+    // the host moves the guest's root table and reuses the old page
+    begin_change();
+    new_frame = alloc_frame();
+    for (int k = 0; k < 256; k++) begin
+      bit [51:0] from;
+      from = old_frame + 52'(k * 16);
+      mem[(new_frame+52'(k*16))>>4] = read_line(from);
+      mem[from[51:4]] = '0;
+    end
+    e[`SK_PTE_ADDR_HI:`SK_PTE_ADDR_LO] = new_frame[51:12];
+    write64(leaf, e);
+    end_change();
+    begin
+      bit [127:0] commands[$];
+      commands.push_back(cmd_inv_pages(g.domain, 1, 0, 0, 0, {12'h0, guest_root}, 12));
+      cmd_then_wait(commands);
+    end
+    wait_completions();
+    done = cycle;
+
+    if (round == 2) mem_latency_max = 60;
+    foreach (picked[i]) read_page(1, picked[i].pasid_valid, picked[i].pasid, picked[i].va);
+    foreach (picked[i]) read_page(2, picked[i].pasid_valid, picked[i].pasid, picked[i].va);
+    wait_idle();
+    stray = 0;
+    for (int i = mem_log.size() - 1; i >= 0 && mem_log[i].cycle >= done; i--)
+      if (!mem_log[i].write && mem_log[i].id < 8 && mem_log[i].addr[51:12] == old_frame[51:12])
+        stray++;
+    if (stray > 0)
+      fail($sformatf("%0d walk reads from the old root page %h after the completion wait", stray,
+                     old_frame));
+    if (table_reads_since(done, new_frame) == 0 && picked.size() > 0)
+      $display("note: no walk read the moved root at %h in round %0d", new_frame, round);
+  end
+  mem_latency_max = 300;
+  finish_test();
+endtask
+
+// a 2 MiB splinter of a 1 GiB page that survives a 4 KiB invalidation
+
+task automatic splinter_case(bit [15:0] rid, bit [15:0] domain, int depth, bit [63:0] base_va,
+                             bit [51:0] base_pa, bit [63:0] other_va);
+  bit [51:0] root;
+  int leaf_level;
+  int big;
+  int serial;
+  bit [51:0] top;
+  root = alloc_frame();
+  leaf_level = depth;
+  big = 12 + 9 * (depth - 1);
+  top = root + 52'(va_index(base_va, depth) * 8);
+  write64(top, make_pte(1, 1, 1, 0, base_pa));
+  for (int n = 0; n < 40; n++) map4k(root, depth, other_va + 64'(n) * 64'h1000, random_pa());
+  write_dte(rid, stage2_dte(domain, root, depth, 1, 1, 1));
+
+  // two splinters, and the walk's own answer
+  read_page(rid, 0, 0, base_va + 64'h10);
+  wait_idle();
+  read_page(rid, 0, 0, base_va + 64'h20_0020);
+  send(rid, 0, 0, base_va + 64'h20_0000, 8, 0, `SK_KIND_ATS);
+  wait_idle();
+
+  // 40 fills in a row replace every micro-TLB entry
+  for (int n = 0; n < 40; n++) begin
+    read_page(rid, 0, 0, other_va + 64'(n) * 64'h1000);
+    wait_responses();
+  end
+
+  // answers from the splinters alone
+  for (int k = 0; k < 3; k++) begin
+    bit [63:0] va;
+    va = base_va + 64'(k) * 64'h20_0000 + 64'h300;
+    serial = next_serial();
+    send(rid, 0, 0, va, 8, 0, `SK_KIND_ATS);
+    wait_answered(serial);
+    if (records[serial].size > 21 &&
+        table_reads_since(records[serial].accept, root + 52'(va_index(base_va, depth) * 8)) == 0)
+      fail($sformatf("ATS answer of size %0d for %h without a walk, from a 2 MiB splinter",
+                     records[serial].size, va));
+  end
+  read_page(rid, 0, 0, base_va + 64'h20_0040);
+  wait_idle();
+
+  // smaller pages replace the large one, and only the first 4 KiB changes
+  begin_change();
+  begin
+    bit [51:0] middle;
+    bit [51:0] bottom;
+    middle = alloc_frame();
+    bottom = alloc_frame();
+    for (int i = 0; i < 512; i++) begin
+      bit [51:0] pa;
+      pa = base_pa + (52'(i) << (big - 9));
+      if (i == 0) write64(middle, make_pte(1, 1, 1, depth - 2, bottom));
+      else write64(middle + 52'(i * 8), make_pte(1, 1, 1, 0, pa));
+    end
+    if (depth == 3) begin
+      for (int j = 0; j < 512; j++)
+        write64(bottom + 52'(j * 8), make_pte(1, 1, 1, 0, j == 0 ? random_pa() :
+                                              base_pa + 52'(j) * 52'h1000));
+    end else begin
+      // below a 512 GiB page: 1 GiB leaves, then a table of 2 MiB leaves, then 4 KiB
+      bit [51:0] lowest;
+      lowest = alloc_frame();
+      for (int j = 0; j < 512; j++)
+        if (j == 0) write64(bottom, make_pte(1, 1, 1, 1, lowest));
+        else write64(bottom + 52'(j * 8), make_pte(1, 1, 1, 0, base_pa + 52'(j) * 52'h20_0000));
+      for (int j = 0; j < 512; j++)
+        write64(lowest + 52'(j * 8), make_pte(1, 1, 1, 0, j == 0 ? random_pa() :
+                                              base_pa + 52'(j) * 52'h1000));
+    end
+    write64(top, make_pte(1, 1, 1, depth - 1, middle));
+  end
+  end_change();
+  begin
+    bit [127:0] commands[$];
+    commands.push_back(cmd_inv_pages(domain, 1, 0, 0, 0, base_va, 12));
+    cmd_then_wait(commands);
+  end
+  wait_completions();
+
+  // the surviving splinter may fill the micro-TLB, but only as 2 MiB
+  read_page(rid, 0, 0, base_va + 64'h20_0080);
+  read_page(rid, 0, 0, base_va + 64'h20_00c0);
+  wait_idle();
+  read_page(rid, 0, 0, base_va + 64'h10);
+  send(rid, 0, 0, base_va + 64'h40, 8, 1, `SK_KIND_UNTRANSLATED);
+  send(rid, 0, 0, base_va, 8, 0, `SK_KIND_ATS);
+  send(rid, 0, 0, base_va + 64'h20_0000, 8, 0, `SK_KIND_ATS);
+  read_page(rid, 0, 0, base_va + 64'h1000);
+  wait_idle();
+endtask
+
+task automatic test_splinter_invalidate();
+  start_block(16);
+  rc.check_enable = 0;
+  splinter_case(1, 9, 3, 64'h0, 52'h40_0000_0000, 64'h40_0000_0000);
+  splinter_case(2, 10, 4, 64'h80_0000_0000, 52'h80_0000_0000, 64'h1_0000_0000);
+  finish_test();
+endtask
+
+// a miss that waits for a walker across a device-entry change
+
+task automatic test_waiting_miss_invalidate();
+  bit [51:0] old_root;
+  bit [51:0] new_root;
+  bit [51:0] busy_root;
+  bit [63:0] x_va;
+  bit [63:0] y_va;
+  longint start;
+  longint posted;
+  int waiting;
+  int fetches;
+  int walkers_seen;
+  start_block(64);
+  rc.check_enable = 0;
+  x_va = 64'h5_0000_0000;
+  y_va = 64'h5_0040_0000;
+  old_root = alloc_frame();
+  new_root = alloc_frame();
+  map4k(old_root, 3, x_va, random_pa());
+  map4k(new_root, 3, x_va, random_pa());
+  for (int round = 0; round < 2; round++) begin
+    map4k(old_root, 3, y_va + 64'(round) * 64'h20_0000, random_pa());
+    map4k(new_root, 3, y_va + 64'(round) * 64'h20_0000, random_pa());
+  end
+  write_dte(5, stage2_dte(7, old_root, 3));
+  write_dte(6, stage2_dte(7, old_root, 3));
+
+  // blockers: deep walks of other domains
+  busy_root = alloc_frame();
+  for (int n = 0; n < 9; n++)
+    for (int k = 0; k < 2; k++)
+      map4k(busy_root, 6, 64'h0100_0000_0000 * 64'(n + 1) + 64'h7_0000_0000 + 64'(k) * 64'h1000,
+            random_pa());
+  for (int r = 20; r < 28; r++) write_dte(r, stage2_dte(16'(30 + r), busy_root, 6));
+  read_page(5, 0, 0, x_va);
+  read_page(6, 0, 0, x_va);
+  for (int r = 20; r < 28; r++) read_page(r, 0, 0, 64'h0100_0000_0000 * 9 + 64'h7_0000_0000);
+  wait_idle();
+
+  for (int round = 0; round < 2; round++) begin
+    mem_latency_min = 1500;
+    mem_latency_max = 1500;
+    start = cycle;
+    for (int r = 20; r < 28; r++)
+      read_page(r, 0, 0, 64'h0100_0000_0000 * 64'(r - 19) + 64'h7_0000_0000 + 64'(round) * 64'h1000);
+    walkers_seen = 0;
+    while (walkers_seen < 8) begin
+      bit seen[8];
+      @(posedge clk);
+      walkers_seen = 0;
+      for (int i = mem_log.size() - 1; i >= 0 && mem_log[i].cycle >= start; i--)
+        if (!mem_log[i].write && mem_log[i].id < 8) seen[mem_log[i].id] = 1'b1;
+      foreach (seen[i]) walkers_seen += seen[i];
+      if (cycle - start > 3000) $fatal(1, "the blockers did not take every walker");
+    end
+    mem_latency_min = 8;
+    mem_latency_max = 8;
+
+    // the miss waits with the old entry's fields
+    y_va = 64'h5_0040_0000 + 64'(round) * 64'h20_0000;
+    waiting = next_serial();
+    read_page(5, 0, 0, y_va + 64'h10);
+    wait_cycles(40);
+    send(6, 0, 0, y_va + 64'h20, 8, 1, `SK_KIND_UNTRANSLATED);
+    wait_cycles(40);
+
+    begin_change();
+    write_dte(5, stage2_dte(7, round ? old_root : new_root, 3));
+    write_dte(6, stage2_dte(7, round ? old_root : new_root, 3));
+    end_change();
+    posted = cycle;
+    begin
+      bit [127:0] commands[$];
+      commands.push_back(cmd_inv_device(5));
+      commands.push_back(cmd_inv_device(6));
+      commands.push_back(cmd_inv_pages(7, 1, 0, 0, 1, 0, 0));
+      cmd_then_wait(commands);
+    end
+    wait_cycles(400);
+    send(5, 0, 0, y_va + 64'h30, 8, 0, `SK_KIND_UNTRANSLATED);
+    wait_completions();
+
+    if (records[waiting].response < posted + 400)
+      fail($sformatf("the miss did not wait: answered at %0d, commands posted at %0d",
+                     records[waiting].response, posted));
+    fetches = reads_since(posted, 8, 11, DT_BASE + 52'(5 * 32));
+    if (fetches == 0)
+      fail("the waiting miss did not re-read its device entry after the invalidation");
+
+    // nothing from the old root is cached
+    read_page(5, 0, 0, y_va + 64'h40);
+    read_page(6, 0, 0, y_va + 64'h50);
+    read_page(5, 0, 0, x_va + 64'h60);
+    wait_idle();
+    mem_latency_min = 50;
+    mem_latency_max = 300;
+  end
+  finish_test();
+endtask
+
+// a request without a PASID uses PASID-table entry 0
+
+task automatic test_pasid_zero_without_pasid();
+  bit [51:0] table_ptr;
+  bit [51:0] roots[2];
+  bit [63:0] pages[$];
+  start_block(16);
+  rc.check_enable = 0;
+
+  // stage 1 only, two PASIDs with different pages at the same addresses
+  table_ptr = alloc_frame();
+  for (int p = 0; p < 2; p++) begin
+    roots[p] = alloc_frame();
+    mem[(table_ptr+52'(p*16))>>4] = make_pasid_entry(1, 3, roots[p]);
+  end
+  for (int n = 0; n < 6; n++) begin
+    pages.push_back(64'h6_0000_0000 + 64'(n) * 64'h20_0000);
+    for (int p = 0; p < 2; p++)
+      void'(map_page(1'b0, 52'h0, 0, roots[p], 3, pages[n], random_pa(), 1, 1, 1, 0));
+  end
+  begin
+    dte_t d;
+    d = '{default: 0};
+    d.valid = 1;
+    d.mode = `SK_MODE_S1;
+    d.r = 1;
+    d.w = 1;
+    d.ats = 1;
+    d.domain = 11;
+    d.pt_ptr = table_ptr;
+    d.pt_size = 1;
+    write_dte(1, d);
+    write_dte(2, d);
+  end
+  build_nested(1, 6, 2);
+  write_dte(3, group_dte(1, 1, 1, 1));
+
+  for (int n = 0; n < 3; n++) begin
+    longint start;
+    read_page(1, 0, 0, pages[n]);
+    wait_idle();
+    start = cycle;
+    read_page(1, 1, 0, pages[n] + 64'h40);
+    read_page(2, 1, 0, pages[n] + 64'h80);
+    send(2, 0, 0, pages[n], 8, 0, `SK_KIND_ATS);
+    wait_idle();
+    if (table_reads_since(start) > 0)
+      fail($sformatf("PASID 0 walked again for %h after the same page without a PASID", pages[n]));
+    read_page(1, 1, 1, pages[n]);
+    wait_idle();
+  end
+
+  // joins of both forms on a new page
+  mem_latency_min = 150;
+  mem_latency_max = 150;
+  read_page(1, 0, 0, pages[3]);
+  read_page(2, 1, 0, pages[3] + 64'h10);
+  read_page(1, 1, 1, pages[3] + 64'h20);
+  wait_idle();
+  read_page(2, 1, 0, pages[4]);
+  read_page(1, 0, 0, pages[4] + 64'h10);
+  wait_idle();
+  mem_latency_min = 50;
+  mem_latency_max = 300;
+
+  // an invalidation of PASID 0 covers requests without a PASID
+  for (int n = 0; n < 4; n++) begin
+    begin_change();
+    write64(leaf_entry(roots[0], 3, pages[n]), make_pte(1, 1, n != 2, 0, random_pa()));
+    end_change();
+    begin
+      bit [127:0] commands[$];
+      commands.push_back(cmd_inv_pages(11, 0, 0, 0, 0, pages[n], 12));
+      cmd_then_wait(commands);
+    end
+    wait_completions();
+    read_page(1, 0, 0, pages[n] + 64'h100);
+    send(2, 1, 0, pages[n] + 64'h200, 8, 1, `SK_KIND_UNTRANSLATED);
+    send(1, 0, 0, pages[n], 8, 1, `SK_KIND_ATS);
+    read_page(2, 1, 1, pages[n]);
+    wait_idle();
+  end
+
+  // the nested device, and faults logged without a PASID
+  foreach (targets[1][i]) begin
+    read_page(3, 0, 0, targets[1][i].va);
+    read_page(3, 1, 0, targets[1][i].va);
+    read_page(3, targets[1][i].pasid_valid, targets[1][i].pasid, targets[1][i].va);
+  end
+  read_page(1, 0, 0, 64'h7_0000_0000);
+  read_page(3, 0, 0, 64'h7_0000_0000);
+  finish_test();
+endtask
+
+// a translated write sent before the device completes an ATS invalidation
+
+task automatic test_ats_write_before_completion();
+  bit [51:0] root;
+  bit [63:0] pages[$];
+  start_block(16);
+  rc.check_enable = 0;
+  reg_write(`SK_REG_ATS_TIMEOUT, 20000);
+  root = alloc_frame();
+  for (int n = 0; n < 4; n++) begin
+    pages.push_back(64'h9_0000_0000 + 64'(n) * 64'h1000);
+    map4k(root, 3, pages[n], random_pa());
+  end
+  write_dte(1, stage2_dte(12, root, 3, 1, 1, 1));
+  atsc_delay_min = 1500;
+  atsc_delay_max = 1500;
+
+  for (int round = 0; round < 3; round++) begin
+    int answer;
+    int write;
+    int atsi;
+    int stores;
+    longint presented;
+    answer = next_serial();
+    send(1, 0, 0, pages[round], 8, 1, `SK_KIND_ATS);
+    wait_idle();
+
+    begin_change();
+    write64(leaf_entry(root, 3, pages[round]), make_pte(1, 1, 1, 0, random_pa()));
+    end_change();
+    atsi = rc.atsi_log.size();
+    begin
+      bit [127:0] commands[$];
+      commands.push_back(cmd_inv_pages(12, 1, 0, 0, 0, pages[round], 12));
+      commands.push_back(cmd_inv_iotlb(1, 0, pages[round], 12));
+      cmd_then_wait(commands);
+    end
+    stores = waits.size();
+    while (rc.atsi_log.size() == atsi) @(posedge clk);
+    presented = cycle;
+
+    // the device writes through its old translation before it completes
+    wait_cycles(100 + round * 300);
+    write = next_serial();
+    release_hold <= 1'b1;
+    send(1, 0, 0, {12'h0, records[answer].addr} + 64'h80, 64, 1, `SK_KIND_TRANSLATED);
+    wait_answered(write);
+    while (cycle < presented + 1500 + 800) @(posedge clk);
+    if (waits[stores-1].done) fail("completion wait stored before the translated write's release");
+    release_hold <= 1'b0;
+    wait_completions();
+    if (records[write].released < 0 || records[write].released >= waits[stores-1].store_cycle)
+      fail($sformatf("completion-wait store at %0d, translated write released at %0d",
+                     waits[stores-1].store_cycle, records[write].released));
+    read_page(1, 0, 0, pages[round]);
+    wait_idle();
+  end
+  finish_test();
+endtask
+
+// random table changes with invalidations and completion waits under traffic
+
+task automatic random_change(int group, ref bit [127:0] commands[$]);
+  group_t g;
+  target_t t;
+  bit [51:0] address;
+  bit [63:0] e;
+  bit stage1;
+  bit [63:0] range_base;
+  int size;
+  g = groups[group];
+  if (targets[group].size() == 0) return;
+  t = targets[group][$urandom%targets[group].size()];
+  collect_path(group, t);
+  if (path_entries.size() == 0) return;
+
+  if (g.mode == `SK_MODE_S2) begin
+    walk_t w;
+    w = walk_stage(1'b1, 1'b0, g.s2_root, g.s2_depth, t.va, 52'h0, 0);
+    if (w.fault || w.hw_error) return;
+    stage1 = 1'b0;
+    size = w.size;
+    range_base = t.va;
+    address = path_entries[path_entries.size()-1];
+  end else begin
+    bit [127:0] entry;
+    walk_t s1;
+    walk_t s2;
+    bit nested;
+    nested = (g.mode == `SK_MODE_NESTED);
+    entry = read_line(g.pt_ptr + {t.pasid, 4'h0});
+    walk_entries.delete();
+    s1 = walk_stage(1'b0, nested, {entry[`SK_PASID_ROOT_HI:`SK_PASID_ROOT_LO], 12'h000},
+                    entry[`SK_PASID_DEPTH_HI:`SK_PASID_DEPTH_LO], t.va, g.s2_root, g.s2_depth);
+    if (s1.fault || s1.hw_error) return;
+    stage1 = !nested || chance(50);
+    if (stage1) begin
+      size = s1.size;
+      range_base = t.va;
+      address = walk_entries[walk_entries.size()-1];
+    end else begin
+      s2 = walk_stage(1'b1, 1'b0, g.s2_root, g.s2_depth, {12'h0, s1.pa}, 52'h0, 0);
+      if (s2.fault || s2.hw_error) return;
+      size = s2.size;
+      range_base = {12'h0, s1.pa};
+      address = path_entries[path_entries.size()-1];
+    end
+  end
+
+  e = read64(address);
+  case ($urandom % 4)
+    0: e[`SK_PTE_P] = !e[`SK_PTE_P];
+    1: e[`SK_PTE_W_BIT] = !e[`SK_PTE_W_BIT];
+    default: begin
+      bit [51:0] pa;
+      pa = random_pa() & ~((52'h1 << size) - 1);
+      e[`SK_PTE_ADDR_HI:`SK_PTE_ADDR_LO] = pa[51:12];
+    end
+  endcase
+  write64(address, e);
+
+  range_base &= ~((64'h1 << size) - 1);
+  if (chance(20))
+    commands.push_back(cmd_inv_pages(g.domain, !stage1, chance(30), t.pasid, 1, 0, 0));
+  else commands.push_back(cmd_inv_pages(g.domain, !stage1, chance(30), t.pasid, 0, range_base,
+                                        size));
+endtask
+
+task automatic test_invalidate_random_race();
+  bit [15:0] next_rid;
+  start_block(64);
+  rc.check_enable = 0;
+  rid_group.delete();
+  rid_list.delete();
+  build_nested(0, 8, 2);
+  build_nested(1, 8, 1);
+  build_group(2, `SK_MODE_S1, 8, 2);
+  build_group(3, `SK_MODE_S2, 10);
+  next_rid = 1;
+  for (int g = 0; g < 4; g++) add_requesters(g, 2, next_rid);
+
+  for (int round = 0; round < 40; round++) begin
+    bit [127:0] commands[$];
+    repeat (10 + $urandom % 30) begin
+      bit [15:0] rid;
+      rid = rid_list[$urandom%rid_list.size()];
+      random_target_request(rid, rid_group[rid], chance(20) ? 2 : 1);
+    end
+    wait_cycles($urandom % 400);
+    begin_change();
+    repeat (1 + $urandom % 2) random_change($urandom % 4, commands);
+    end_change();
+    cmd_then_wait(commands);
+    if (chance(40)) wait_completions();
+    if (round % 8 == 7) wait_responses();
+  end
+  finish_test();
+endtask
+
 task automatic run_test(string name);
   case (name)
     "nested_random_tables": test_nested_random_tables();
     "completion_wait_release_order": test_completion_wait_release_order();
     "invalidate_during_walk": test_invalidate_during_walk();
     "axi_error_joined_walk": test_axi_error_joined_walk();
+    "join_at_delivery": test_join_at_delivery();
+    "joined_read_write_read_only": test_joined_read_write_read_only();
+    "shared_domain_permissions": test_shared_domain_permissions();
+    "walker_starvation": test_walker_starvation();
+    "throughput_shared_iova": test_throughput_shared_iova();
+    "stage2_invalidate_pasid_context": test_stage2_invalidate_pasid_context();
+    "splinter_invalidate": test_splinter_invalidate();
+    "waiting_miss_invalidate": test_waiting_miss_invalidate();
+    "pasid_zero_without_pasid": test_pasid_zero_without_pasid();
+    "ats_write_before_completion": test_ats_write_before_completion();
+    "invalidate_random_race": test_invalidate_random_race();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
