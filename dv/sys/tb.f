@@ -1,0 +1,11 @@
++incdir+rtl
+-f rtl/sk_iommu.f
++incdir+dv/top
++incdir+dv/sys
+dv/top/sk_ref_pkg.sv
+dv/top/sk_tables_pkg.sv
+dv/top/sk_tb_pkg.sv
+dv/top/sk_tb_mem.sv
+dv/top/sk_tb_rc.sv
+dv/top/sk_tb_apb.sv
+dv/sys/tb_sys.sv
