@@ -25,36 +25,36 @@ module sk_req_sva (
     input wire                  p1_cbuf_valid,
     input wire                  mnt_valid,
 
-    input wire                  cm_valid,
-    input wire [`SK_SLOT_W-1:0] cm_slot,
-    input wire                  cm_ack_valid,
-    input wire [`SK_SLOT_W-1:0] cm_ack_slot,
-    input wire                  crel_valid,
-    input wire                  wr_valid,
-    input wire [`SK_SLOT_W-1:0] wr_slot,
-    input wire                  wr_rsv_valid,
-    input wire                  wr_rsv_release,
-    input wire                  wa_valid,
-    input wire [`SK_SLOT_W-1:0] wa_slot,
-    input wire                  ww_any,
-    input wire                  wf_valid,
-    input wire                  fn_valid,
-    input wire                  fn_ready,
-    input wire                  fn_done,
-    input wire                  ev_valid,
+    input wire                      cm_valid,
+    input wire [    `SK_SLOT_W-1:0] cm_slot,
+    input wire                      cm_ack_valid,
+    input wire [    `SK_SLOT_W-1:0] cm_ack_slot,
+    input wire                      crel_valid,
+    input wire                      wr_valid,
+    input wire [    `SK_SLOT_W-1:0] wr_slot,
+    input wire                      wr_rsv_valid,
+    input wire                      wr_rsv_release,
+    input wire                      wa_valid,
+    input wire [    `SK_SLOT_W-1:0] wa_slot,
+    input wire                      ww_any,
+    input wire                      wf_valid,
+    input wire                      fn_valid,
+    input wire                      fn_ready,
+    input wire                      fn_done,
+    input wire                      ev_valid,
     input wire [`SK_EVT_TYPE_W-1:0] ev_type,
 
-    input wire [`SK_SLOTS-1:0] free_vec,
-    input wire [`SK_SLOTS-1:0] replay_sel,
-    input wire [`SK_SLOTS-1:0] replay_grant,
-    input wire                 push_valid,
+    input wire [ `SK_SLOTS-1:0] free_vec,
+    input wire [ `SK_SLOTS-1:0] replay_sel,
+    input wire [ `SK_SLOTS-1:0] replay_grant,
+    input wire                  push_valid,
     input wire [`SK_SLOT_W-1:0] push_slot,
-    input wire                 pop_valid,
+    input wire                  pop_valid,
     input wire [`SK_SLOT_W-1:0] pop_slot,
-    input wire [`SK_SLOTS-1:0] pred_wait_vec,
-    input wire                 r3_valid,
+    input wire [ `SK_SLOTS-1:0] pred_wait_vec,
+    input wire                  r3_valid,
     input wire [`SK_SLOT_W-1:0] r3_slot,
-    input wire                 r5_valid,
+    input wire                  r5_valid,
     input wire [`SK_SLOT_W-1:0] r5_slot
 );
 
@@ -86,7 +86,8 @@ module sk_req_sva (
   ));
 
   // ready promises a slot and the next entry cycle
-  a_ready_slot : assert property (s_req_ready |-> |free_vec);
+  a_ready_slot :
+  assert property (s_req_ready |-> |free_vec);
   a_entry :
   assert property (s_req_valid && s_req_ready |=> p1_op == `SK_OP_LOOKUP && !p1_cbuf_valid &&
                    p1_rid == $past(
@@ -103,25 +104,32 @@ module sk_req_sva (
   assert property ((p1_op == `SK_OP_FILL || p1_op == `SK_OP_SCAN) |-> $past(mnt_valid));
 
   // one miss channel a cycle, acknowledged a cycle later
-  a_miss_one : assert property (!(cm_valid && wr_valid));
-  a_rsv_walk : assert property (wr_rsv_valid |-> wr_valid);
+  a_miss_one :
+  assert property (!(cm_valid && wr_valid));
+  a_rsv_walk :
+  assert property (wr_rsv_valid |-> wr_valid);
   a_cm_ack :
   assert property (cm_ack_valid |-> $past(cm_valid) && cm_ack_slot == $past(cm_slot));
   a_wa :
   assert property (wa_valid |-> $past(wr_valid) && wa_slot == $past(wr_slot));
-  a_wf : assert property (wf_valid |-> $past(ww_any) || ww_any);
+  a_wf :
+  assert property (wf_valid |-> $past(ww_any) || ww_any);
 
-  // selects are one-hot, a slot is pushed once and popped after its push
-  a_replay_onehot : assert property ($onehot0(replay_sel));
-  a_grant_onehot : assert property ($onehot0(replay_grant));
-  a_push_order : assert property (push_valid |-> !pred_wait_vec[push_slot]);
+  // selects are one-hot and results enter the queue in stream order
+  a_replay_onehot :
+  assert property ($onehot0(replay_sel));
+  a_grant_onehot :
+  assert property ($onehot0(replay_grant));
+  a_push_order :
+  assert property (push_valid |-> !pred_wait_vec[push_slot]);
+  a_push_pop :
+  assert property (push_valid && pop_valid |-> push_slot != pop_slot);
   a_results :
   assert property (r3_valid && r5_valid |-> r3_slot != r5_slot);
-  a_alloc_free :
-  assert property (s_req_valid && s_req_ready |-> !(pop_valid && pop_slot == p1_slot && 1'b0));
 
   // fences complete one at a time
-  a_fence_idle : assert property (fn_done |-> !fn_ready);
+  a_fence_idle :
+  assert property (fn_done |-> !fn_ready);
 
   // events name a known type
   a_event_type :
@@ -130,9 +138,12 @@ module sk_req_sva (
                    ev_type == `SK_EVT_PAGE_TABLE_HW_ERROR ||
                    ev_type == `SK_EVT_INVALID_DEVICE_REQUEST);
 
-  c_park : cover property (push_valid && !r3_valid && !r5_valid);
-  c_backpressure : cover property (m_rsp_valid && !m_rsp_ready);
-  c_fence : cover property (fn_valid && fn_ready);
+  c_park :
+  cover property (push_valid && !r3_valid && !r5_valid);
+  c_backpressure :
+  cover property (m_rsp_valid && !m_rsp_ready);
+  c_fence :
+  cover property (fn_valid && fn_ready);
 
 endmodule
 

@@ -8,9 +8,9 @@ module sk_req_age (
     output wire [`SK_SLOTS*`SK_SLOTS-1:0] older
 );
 
-  // older[i*SLOTS+j] is set when slot i was allocated before slot j. Only the
+  // older[i*SLOTS+j] is set when slot i was allocated before slot j. only the
   // upper triangle is stored, packed row by row, and the lower one is its
-  // complement.
+  // complement
   localparam N = `SK_SLOTS;
   localparam PAIRS = N * (N - 1) / 2;
 

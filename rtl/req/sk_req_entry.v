@@ -93,8 +93,8 @@ module sk_req_entry (
   assign alloc_valid  = req_go;
   assign alloc_slot   = alloc_slot_reg;
 
-  // Both outcomes of the handshake are prepared from registers and picked by
-  // it last, so the request port reaches only the final multiplexers.
+  // both outcomes of the handshake are prepared from registers and picked by
+  // it last, so the request port reaches only the final multiplexers
   reg [`SK_SLOTS-1:0] current;
   integer k;
   always @(*) begin

@@ -320,8 +320,8 @@ module sk_req_table #(
       .older      (older)
   );
 
-  // replay select, oldest first. The free-buffer flag is registered, a late
-  // view only costs a refused replay.
+  // replay select, oldest first. the free-buffer flag is registered, since a
+  // late view only costs a refused replay
   reg cbuf_avail_reg;
   always @(posedge clk) begin
     if (!rst_n) begin

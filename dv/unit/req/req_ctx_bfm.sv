@@ -24,8 +24,8 @@ module req_ctx_bfm (
     output logic [    `SK_PPN_W-1:0] c3_pt_ptr,
 
     input  wire                   cm_valid,
-    input  wire [ `SK_SLOT_W-1:0] cm_slot,
-    input  wire [  `SK_RID_W-1:0] cm_rid,
+    input  wire  [`SK_SLOT_W-1:0] cm_slot,
+    input  wire  [ `SK_RID_W-1:0] cm_rid,
     output logic                  cm_ack_valid,
     output logic [`SK_SLOT_W-1:0] cm_ack_slot,
     output logic                  cm_ack_accept,
@@ -34,7 +34,7 @@ module req_ctx_bfm (
     output logic                  cd_valid,
     output logic [`SK_CBUF_W-1:0] cd_buf,
     input  wire                   crel_valid,
-    input  wire [`SK_CBUF_W-1:0]  crel_buf,
+    input  wire  [`SK_CBUF_W-1:0] crel_buf,
     output logic                  cbuf_avail
 );
 
@@ -81,7 +81,7 @@ module req_ctx_bfm (
       cd_valid <= 0;
       cbuf_avail <= 0;
       for (int b = 0; b < `SK_CBUFS; b++) begin
-        buf_state[b] = B_FREE;
+        buf_state[b]   = B_FREE;
         buf_accepts[b] = 0;
         buf_replays[b] = 0;
       end
@@ -99,33 +99,37 @@ module req_ctx_bfm (
         buf_last_replay[p1_cbuf] = now;
         replays++;
       end
-      s2_hit <= (p1_op == `SK_OP_LOOKUP) && (p1_cbuf_valid || cached[p1_rid]);
+      s2_hit   <= (p1_op == `SK_OP_LOOKUP) && (p1_cbuf_valid || cached[p1_rid]);
       s2_stale <= ($urandom % 100) < stale_percent;
       s3_valid <= s2_valid;
-      s3_rid <= s2_rid;
+      s3_rid   <= s2_rid;
 
       // release of a buffer
       if (crel_valid) begin
         if (buf_state[crel_buf] != B_DONE) $error("ctx: release of buffer %0d not done", crel_buf);
         else if (buf_accepts[crel_buf] != buf_replays[crel_buf])
-          $error("ctx: release of buffer %0d with %0d accepted and %0d replayed", crel_buf,
-                 buf_accepts[crel_buf], buf_replays[crel_buf]);
+          $error(
+              "ctx: release of buffer %0d with %0d accepted and %0d replayed",
+              crel_buf,
+              buf_accepts[crel_buf],
+              buf_replays[crel_buf]
+          );
         else if (buf_replays[crel_buf] > 0 && buf_last_replay[crel_buf] > now - 2)
           $error("ctx: release of buffer %0d before its last replay read it", crel_buf);
       end
 
       // miss request in cycle 5, acknowledged in cycle 6
-      cm_ack_valid <= cm_valid;
-      cm_ack_slot <= cm_slot;
+      cm_ack_valid  <= cm_valid;
+      cm_ack_slot   <= cm_slot;
       cm_ack_accept <= 0;
-      cm_ack_done <= 0;
+      cm_ack_done   <= 0;
       if (cm_valid) begin
         int pick;
         pick = -1;
         misses++;
         for (int b = 0; b < `SK_CBUFS; b++)
-          if (buf_state[b] != B_FREE && buf_rid[b] == cm_rid && !(crel_valid && crel_buf == b))
-            pick = b;
+        if (buf_state[b] != B_FREE && buf_rid[b] == cm_rid && !(crel_valid && crel_buf == b))
+          pick = b;
         if (pick >= 0) begin
           cm_ack_accept <= 1;
           cm_ack_buf <= pick;
@@ -158,7 +162,7 @@ module req_ctx_bfm (
             sent = 1;
             buf_state[b] = B_DONE;
             cd_valid <= 1;
-            cd_buf <= b;
+            cd_buf   <= b;
             if (dte_table[buf_rid[b]].valid && !dte_table[buf_rid[b]].hw_error)
               cached[buf_rid[b]] = 1;
           end
@@ -169,7 +173,7 @@ module req_ctx_bfm (
       if (crel_valid) buf_state[crel_buf] = B_FREE;
 
       // eviction keeps device misses coming
-      if (($urandom % 100) < evict_percent) cached[$urandom % RIDS] = 0;
+      if (($urandom % 100) < evict_percent) cached[$urandom%RIDS] = 0;
 
       begin
         bit any_free;
@@ -213,9 +217,9 @@ module req_ctx_bfm (
   end
 
   always_comb begin
-    c3_s2_root = {24'd0, 16'(s3_rid)} + 40'h100;
+    c3_s2_root  = {24'd0, 16'(s3_rid)} + 40'h100;
     c3_s2_depth = 3'd4;
-    c3_pt_ptr = {24'd0, 16'(s3_rid)} + 40'h200;
+    c3_pt_ptr   = {24'd0, 16'(s3_rid)} + 40'h200;
   end
 
 endmodule

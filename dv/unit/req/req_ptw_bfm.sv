@@ -101,7 +101,7 @@ module req_ptw_bfm (
       wf_valid <= 0;
       dl_valid <= 0;
       for (int w = 0; w < `SK_WALKERS; w++) begin
-        walker[w].state = W_FREE;
+        walker[w].state  = W_FREE;
         walker[w].recent = 0;
       end
       for (int s = 0; s < `SK_SLOTS; s++) contained_answer[s] = 0;
@@ -119,11 +119,11 @@ module req_ptw_bfm (
 
       // walk request in cycle 5, answered in cycle 6
       wa_valid <= wr_valid;
-      wa_slot <= wr_slot;
+      wa_slot  <= wr_slot;
       if (wr_valid) begin
-        int join_w;
-        int start;
-        int recent;
+        int   join_w;
+        int   start;
+        int   recent;
         map_t m;
         join_w = -1;
         start = -1;
@@ -131,10 +131,13 @@ module req_ptw_bfm (
         contained_answer[wr_slot] = 0;
         m = walk_map(wr_domain, wr_pasid, wr_vpn);
         for (int w = 0; w < `SK_WALKERS; w++) begin
-          if (walker[w].state == W_BUSY && walker[w].done_at > now + 1 &&
-              same_key(w, wr_domain, wr_pasid, wr_vpn))
+          if (walker[w].state == W_BUSY && walker[w].done_at > now + 1 && same_key(
+                  w, wr_domain, wr_pasid, wr_vpn
+              ))
             join_w = w;
-          if (walker[w].recent && walker[w].recent_until >= now && same_key(w, wr_domain, wr_pasid, wr_vpn))
+          if (walker[w].recent && walker[w].recent_until >= now && same_key(
+                  w, wr_domain, wr_pasid, wr_vpn
+              ))
             recent = w;
         end
         if (wr_rsv_valid) begin
@@ -155,7 +158,7 @@ module req_ptw_bfm (
           contained_answer[wr_slot] = 1;
           contained++;
         end else if (join_w >= 0) begin
-          wa_kind <= `SK_WACK_JOIN;
+          wa_kind   <= `SK_WACK_JOIN;
           wa_walker <= join_w;
           waiting_slot[join_w].push_back(wr_slot);
           waiting_rid[join_w].push_back(wr_rid);
@@ -167,7 +170,7 @@ module req_ptw_bfm (
           wa_kind <= `SK_WACK_RESULT;
           results++;
         end else if (start >= 0 && (wr_rsv_valid || !ww_any || ($urandom % 4) == 0)) begin
-          wa_kind <= `SK_WACK_START;
+          wa_kind   <= `SK_WACK_START;
           wa_walker <= start;
           walker[start].state = W_BUSY;
           walker[start].done_at = now + walk_min + ($urandom % walk_max);
@@ -209,7 +212,7 @@ module req_ptw_bfm (
               dl_reason <= `SK_PF_CONTAINED;
               dl_rewait_others <= 1;
               for (int i = 0; i < waiting_slot[w].size(); i++)
-                if (waiting_rid[w][i] == CONTAINED_RID) contained_answer[waiting_slot[w][i]] = 1;
+              if (waiting_rid[w][i] == CONTAINED_RID) contained_answer[waiting_slot[w][i]] = 1;
               cut++;
             end else begin
               walker[w].recent = 1;
@@ -229,14 +232,14 @@ module req_ptw_bfm (
         if (pick >= 0) begin
           walker[pick].state = W_RESERVED;
           walker[pick].reserved_at = now;
-          wf_valid <= 1;
+          wf_valid  <= 1;
           wf_walker <= pick;
         end
       end
 
       for (int w = 0; w < `SK_WALKERS; w++)
-        if (walker[w].state == W_RESERVED && now - walker[w].reserved_at > 200)
-          $error("ptw: walker %0d reserved for %0d cycles", w, now - walker[w].reserved_at);
+      if (walker[w].state == W_RESERVED && now - walker[w].reserved_at > 200)
+        $error("ptw: walker %0d reserved for %0d cycles", w, now - walker[w].reserved_at);
     end
   end
 

@@ -205,8 +205,7 @@ package req_tb_pkg;
     if (!d.valid) return abort_rsp(1, `SK_EVT_INVALID_DEVICE_ENTRY, `SK_IDE_NOT_VALID);
     if (d.hw_error) return abort_rsp(1, `SK_EVT_DEV_TABLE_HW_ERROR, `SK_HW_SLVERR);
     end_offset = {2'b0, q.addr[11:0]} + {1'b0, q.len};
-    if (q.kind == `SK_KIND_RSVD)
-      return abort_rsp(1, `SK_EVT_INVALID_DEVICE_REQUEST, `SK_IDR_KIND);
+    if (q.kind == `SK_KIND_RSVD) return abort_rsp(1, `SK_EVT_INVALID_DEVICE_REQUEST, `SK_IDR_KIND);
     if (q.kind == `SK_KIND_TRANSLATED && !d.ats)
       return abort_rsp(1, `SK_EVT_INVALID_DEVICE_REQUEST, `SK_IDR_TRANSLATED_NO_ATS);
     if (q.kind == `SK_KIND_ATS && !d.ats)

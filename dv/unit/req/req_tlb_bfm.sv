@@ -53,8 +53,8 @@ module req_tlb_bfm (
     if (!rst_n) begin
       for (int i = 2; i <= 5; i++) st[i].valid <= 0;
       mnt_valid <= 0;
-      mnt_scan <= 0;
-      mnt_wait <= 0;
+      mnt_scan  <= 0;
+      mnt_wait  <= 0;
     end else begin
       op_t n;
       n.valid = p1_op == `SK_OP_LOOKUP;
@@ -68,13 +68,14 @@ module req_tlb_bfm (
 
       // residency is chosen once the device entry is known
       begin
-        op_t c;
+        op_t  c;
         dte_t d;
         c = st[2];
         d = dte_table[c.rid];
         c.where = 3;
-        if (c.valid && c2_hit && translating(d.mode) &&
-            (c.kind == `SK_KIND_UNTRANSLATED || c.kind == `SK_KIND_ATS)) begin
+        if (c.valid && c2_hit && translating(
+                d.mode
+            ) && (c.kind == `SK_KIND_UNTRANSLATED || c.kind == `SK_KIND_ATS)) begin
           c.m = translate(d.domain, c.pasid_valid ? c.pasid : '0, c.addr);
           if (c.m.status == `SK_ST_OK) begin
             if (force_where == 0) c.where = 1 + ($urandom % 3);
@@ -85,8 +86,15 @@ module req_tlb_bfm (
         end
         st[3] <= c;
         if (c.valid && $test$plusargs("trace"))
-          $display("tlb c2 hit %0d mode %0d kind %0d status %0d where %0d force %0d", c2_hit, d.mode,
-                   c.kind, c.m.status, c.where, force_where);
+          $display(
+              "tlb c2 hit %0d mode %0d kind %0d status %0d where %0d force %0d",
+              c2_hit,
+              d.mode,
+              c.kind,
+              c.m.status,
+              c.where,
+              force_where
+          );
       end
       st[4] <= st[3];
       st[5] <= st[4];
@@ -97,13 +105,13 @@ module req_tlb_bfm (
         mnt_wait <= 0;
         if (($urandom % 100) < 30) begin
           mnt_valid <= 1;
-          mnt_scan <= $urandom % 2;
+          mnt_scan  <= $urandom % 2;
         end else begin
           mnt_valid <= 0;
         end
       end else if (!mnt_valid && ($urandom % 100) < mnt_percent) begin
         mnt_valid <= 1;
-        mnt_scan <= $urandom % 2;
+        mnt_scan  <= $urandom % 2;
       end else if (mnt_valid) begin
         mnt_wait <= mnt_wait + 1;
         if (mnt_wait > 3) $error("tlb: maintenance waited %0d cycles", mnt_wait);

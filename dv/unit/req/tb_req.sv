@@ -409,8 +409,16 @@ module tb_req;
   function automatic string event_key(input logic [`SK_EVT_TYPE_W-1:0] t,
                                       input logic [`SK_REASON_W-1:0] reason, input req_t q);
     // a request without a pasid is logged with pasid 0
-    return $sformatf("%0d/%0h/%0d/%0d/%0h/%0d/%h", t, reason, q.rid, q.pasid_valid,
-                     q.pasid_valid ? q.pasid : '0, q.write, q.addr);
+    return $sformatf(
+        "%0d/%0h/%0d/%0d/%0h/%0d/%h",
+        t,
+        reason,
+        q.rid,
+        q.pasid_valid,
+        q.pasid_valid ? q.pasid : '0,
+        q.write,
+        q.addr
+    );
   endfunction
 
   function automatic void fail(input string msg);
@@ -436,10 +444,10 @@ module tb_req;
 
   function automatic req_t random_req();
     req_t q;
-    int k;
-    q.rid = rid_lo + ($urandom % (rid_hi - rid_lo + 1));
+    int   k;
+    q.rid  = rid_lo + ($urandom % (rid_hi - rid_lo + 1));
     q.addr = pick_addr(q.rid);
-    q.len = 1 + ($urandom % 256);
+    q.len  = 1 + ($urandom % 256);
     if (($urandom % 32) == 0) q.len = 0;
     if (q.addr[11:0] + q.len > 4096 && ($urandom % 4) != 0) q.addr[11:0] = 0;
     q.write = $urandom % 2;
@@ -551,11 +559,12 @@ module tb_req;
       // the request enters the pipeline in the next cycle
       if (hs_last) begin
         if (p1_op != `SK_OP_LOOKUP || p1_rid != entry[hs_tag].q.rid || p1_addr != entry[hs_tag].q.addr)
-          fail($sformatf("tag %0d did not enter the pipeline the cycle after its handshake", hs_tag));
+          fail($sformatf("tag %0d did not enter the pipeline the cycle after its handshake", hs_tag
+               ));
         for (int t = 0; t < TAGS; t++)
-          if (entry[t].live && !entry[t].responded && entry[t].slot == p1_slot && t != hs_tag &&
+        if (entry[t].live && !entry[t].responded && entry[t].slot == p1_slot && t != hs_tag &&
               entry[t].seq < entry[hs_tag].seq)
-            fail($sformatf("slot %0d given to tag %0d while tag %0d holds it", p1_slot, hs_tag, t));
+          fail($sformatf("slot %0d given to tag %0d while tag %0d holds it", p1_slot, hs_tag, t));
         entry[hs_tag].slot = p1_slot;
         contained_answer[p1_slot] = 0;
       end
@@ -586,11 +595,26 @@ module tb_req;
         if (m_rsp_status != x.abort || m_rsp_addr != x.addr || m_rsp_size != x.size ||
             m_rsp_read_ok != x.read_ok || m_rsp_write_ok != x.write_ok)
           fail($sformatf(
-              "tag %0d rid %0d kind %0d write %0d addr %h: got status %0d addr %h size %0d r %0d w %0d, expected %0d %h %0d %0d %0d",
-              t, e.q.rid, e.q.kind, e.q.write, e.q.addr, m_rsp_status, m_rsp_addr, m_rsp_size,
-              m_rsp_read_ok, m_rsp_write_ok, x.abort, x.addr, x.size, x.read_ok, x.write_ok));
+               "tag %0d rid %0d kind %0d write %0d addr %h: got status %0d addr %h size %0d r %0d w %0d, expected %0d %h %0d %0d %0d",
+               t,
+               e.q.rid,
+               e.q.kind,
+               e.q.write,
+               e.q.addr,
+               m_rsp_status,
+               m_rsp_addr,
+               m_rsp_size,
+               m_rsp_read_ok,
+               m_rsp_write_ok,
+               x.abort,
+               x.addr,
+               x.size,
+               x.read_ok,
+               x.write_ok
+               ));
         if (x.ev_valid) exp_events[event_key(x.ev_type, x.ev_reason, e.q)]++;
-        if (x.ev_valid && trace_on) $display("%0d expect event %s", now, event_key(x.ev_type, x.ev_reason, e.q));
+        if (x.ev_valid && trace_on)
+          $display("%0d expect event %s", now, event_key(x.ev_type, x.ev_reason, e.q));
         lat_last = int'(now - e.t0);
         lat_sum += lat_last;
         if (lat_last > lat_max) lat_max = lat_last;
@@ -621,7 +645,8 @@ module tb_req;
       begin
         int pick;
         pick = -1;
-        for (int t = 0; t < TAGS; t++) if (release_pending[t] && release_at[t] <= now && pick < 0) pick = t;
+        for (int t = 0; t < TAGS; t++)
+        if (release_pending[t] && release_at[t] <= now && pick < 0) pick = t;
         if (pick >= 0) begin
           release_pending[pick] = 0;
           entry[pick].released = 1;
@@ -629,14 +654,14 @@ module tb_req;
           tag_busy[pick] = 0;
           tag_hold_until[pick] = now + 2;
           s_rel_valid <= 1;
-          s_rel_tag <= pick;
+          s_rel_tag   <= pick;
         end else if (($urandom % 100) < bogus_percent) begin
           int t;
           t = $urandom % TAGS;
           if (!tag_busy[t]) begin
             tag_hold_until[t] = now + 4;
             s_rel_valid <= 1;
-            s_rel_tag <= t;
+            s_rel_tag   <= t;
           end
         end
       end
@@ -665,8 +690,7 @@ module tb_req;
       if (seen_count != exp_events[k])
         fail($sformatf("event %s seen %0d times, expected %0d", k, seen_count, exp_events[k]));
     end
-    foreach (seen_events[k])
-      if (!exp_events.exists(k)) fail($sformatf("unexpected event %s", k));
+    foreach (seen_events[k]) if (!exp_events.exists(k)) fail($sformatf("unexpected event %s", k));
     exp_events.delete();
     seen_events.delete();
   endtask
@@ -690,29 +714,29 @@ module tb_req;
         fence_seq <= (s_req_valid && s_req_ready) ? seq + 1 : seq;
         fence_ready_for <= 0;
         for (int t = 0; t < TAGS; t++)
-          if (entry[t].live && entry[t].gen <= fences_accepted - 3)
-            fail($sformatf("fence entered the epoch of tag %0d", t));
+        if (entry[t].live && entry[t].gen <= fences_accepted - 3)
+          fail($sformatf("fence entered the epoch of tag %0d", t));
         fences_accepted <= fences_accepted + 1;
       end else if (!fn_valid && !fence_pending && fence_request) begin
         fn_valid <= 1;
-        fn_dma <= 1;
+        fn_dma   <= 1;
       end else if (!fn_valid && !fence_pending && ($urandom % 1000) < fence_percent) begin
         fn_valid <= 1;
-        fn_dma <= $urandom % 2;
+        fn_dma   <= $urandom % 2;
       end
       if (fn_done) begin
         if (!fence_pending) fail("fence done without a fence");
         for (int t = 0; t < TAGS; t++)
-          if (entry[t].live && entry[t].seq < fence_seq && !complete(entry[t], fence_is_dma))
-            fail($sformatf("fence done while tag %0d is not drained", t));
+        if (entry[t].live && entry[t].seq < fence_seq && !complete(entry[t], fence_is_dma))
+          fail($sformatf("fence done while tag %0d is not drained", t));
         fence_pending <= 0;
         fences_done++;
       end else if (fence_pending) begin
         bit drained;
         drained = 1;
         for (int t = 0; t < TAGS; t++)
-          if (entry[t].live && entry[t].seq < fence_seq && !complete(entry[t], fence_is_dma))
-            drained = 0;
+        if (entry[t].live && entry[t].seq < fence_seq && !complete(entry[t], fence_is_dma))
+          drained = 0;
         fence_ready_for <= drained ? fence_ready_for + 1 : 0;
         if (fence_ready_for > 12) fail("fence not done after its epochs drained");
       end
@@ -724,13 +748,13 @@ module tb_req;
   always @(posedge clk) begin
     if (!rst_n) begin
       inv_window <= 0;
-      inv_left <= 0;
+      inv_left   <= 0;
     end else if (inv_left > 0) begin
       inv_left <= inv_left - 1;
       if (inv_left == 1) inv_window <= 0;
     end else if (($urandom % 1000) < inv_percent) begin
       inv_window <= 1;
-      inv_left <= 1 + ($urandom % 16);
+      inv_left   <= 1 + ($urandom % 16);
     end
   end
 
@@ -744,7 +768,7 @@ module tb_req;
       bit must;
       bit may;
       must = inv_window || (|inv_hist[3:0]) || c2_stale_hist[2];
-      may = must || inv_hist[4];
+      may  = must || inv_hist[4];
       if (must && !wr_stale) fail($sformatf("walk of slot %0d not marked stale", wr_slot));
       if (wr_stale && !may) fail($sformatf("walk of slot %0d marked stale", wr_slot));
     end
@@ -754,35 +778,81 @@ module tb_req;
   always @(posedge clk) begin
     if (trace_on && rst_n) begin
       if (s_req_valid && s_req_ready)
-        $display("%0d req tag %0d rid %0d addr %h w %0d kind %0d pasid %0d/%0h", now, drive.tag, drive.rid,
-                 drive.addr, drive.write, drive.kind, drive.pasid_valid, drive.pasid);
+        $display(
+            "%0d req tag %0d rid %0d addr %h w %0d kind %0d pasid %0d/%0h",
+            now,
+            drive.tag,
+            drive.rid,
+            drive.addr,
+            drive.write,
+            drive.kind,
+            drive.pasid_valid,
+            drive.pasid
+        );
       if (p1_op != 0)
-        $display("%0d p1 op %0d slot %0d rid %0d cbuf %0d/%0d pasid %0d/%0h", now, p1_op, p1_slot, p1_rid,
-                 p1_cbuf_valid, p1_cbuf, p1_pasid_valid, p1_pasid);
+        $display(
+            "%0d p1 op %0d slot %0d rid %0d cbuf %0d/%0d pasid %0d/%0h",
+            now,
+            p1_op,
+            p1_slot,
+            p1_rid,
+            p1_cbuf_valid,
+            p1_cbuf,
+            p1_pasid_valid,
+            p1_pasid
+        );
       if (c2_hit) $display("%0d c2 hit status %0d", now, c2_status);
       if (t3_hit) $display("%0d t3 hit", now);
       if (t5_hit) $display("%0d t5 hit", now);
       if (cm_valid) $display("%0d cm slot %0d rid %0d", now, cm_slot, cm_rid);
       if (cm_ack_valid)
-        $display("%0d cm ack slot %0d accept %0d buf %0d done %0d", now, cm_ack_slot, cm_ack_accept,
-                 cm_ack_buf, cm_ack_done);
+        $display(
+            "%0d cm ack slot %0d accept %0d buf %0d done %0d",
+            now,
+            cm_ack_slot,
+            cm_ack_accept,
+            cm_ack_buf,
+            cm_ack_done
+        );
       if (cd_valid) $display("%0d cd buf %0d", now, cd_buf);
       if (crel_valid) $display("%0d crel buf %0d", now, crel_buf);
       if (wr_valid)
-        $display("%0d wr slot %0d rsv %0d/%0d stale %0d", now, wr_slot, wr_rsv_valid, wr_rsv_walker,
-                 wr_stale);
+        $display(
+            "%0d wr slot %0d rsv %0d/%0d stale %0d",
+            now,
+            wr_slot,
+            wr_rsv_valid,
+            wr_rsv_walker,
+            wr_stale
+        );
       if (wr_rsv_release)
-        $display("%0d rsv release %0d spare %b here %0d", now, wr_rsv_walker, u_dut.u_pipe.spare_reg,
-                 u_dut.u_pipe.rsv_here);
-      if (wa_valid) $display("%0d wa slot %0d kind %0d walker %0d", now, wa_slot, wa_kind, wa_walker);
+        $display(
+            "%0d rsv release %0d spare %b here %0d",
+            now,
+            wr_rsv_walker,
+            u_dut.u_pipe.spare_reg,
+            u_dut.u_pipe.rsv_here
+        );
+      if (wa_valid)
+        $display("%0d wa slot %0d kind %0d walker %0d", now, wa_slot, wa_kind, wa_walker);
       if (wf_valid) $display("%0d wf walker %0d", now, wf_walker);
-      if (dl_valid) $display("%0d dl walker %0d status %0d rewait %0d", now, dl_walker, dl_status,
-                             dl_rewait_others);
+      if (dl_valid)
+        $display(
+            "%0d dl walker %0d status %0d rewait %0d", now, dl_walker, dl_status, dl_rewait_others
+        );
       if (m_rsp_valid && m_rsp_ready)
         $display("%0d rsp tag %0d status %0d addr %h", now, m_rsp_tag, m_rsp_status, m_rsp_addr);
       if (ev_valid)
-        $display("%0d ev type %0d reason %0h rid %0d pasid %0d/%0h grant %h", now, ev_type, ev_reason, ev_rid,
-                 ev_pasid_valid, ev_pasid, u_dut.u_table.ev_grant);
+        $display(
+            "%0d ev type %0d reason %0h rid %0d pasid %0d/%0h grant %h",
+            now,
+            ev_type,
+            ev_reason,
+            ev_rid,
+            ev_pasid_valid,
+            ev_pasid,
+            u_dut.u_table.ev_grant
+        );
     end
   end
 
@@ -883,9 +953,9 @@ module tb_req;
     single(plain(0, a, 0), lat);
     $display("latency: walk %0d cycles", lat);
     wait_idle(2000);
-    u_tlb.force_where = 0;
+    u_tlb.force_where   = 0;
     u_ctx.evict_percent = 2;
-    u_tlb.mnt_percent = 3;
+    u_tlb.mnt_percent   = 3;
   endtask
 
   // a hit behind a miss of its stream parks, and parked results of several
@@ -980,29 +1050,29 @@ module tb_req;
     real rate;
     $display("throughput: all hits");
     u_ctx.evict_percent = 0;
-    u_tlb.mnt_percent = 0;
-    u_tlb.force_where = 4;
-    rsp_ready_percent = 100;
+    u_tlb.mnt_percent   = 0;
+    u_tlb.force_where   = 4;
+    rsp_ready_percent   = 100;
     single(plain(0, good_page(0, 0), 0), lat);
     single(plain(1, good_page(1, 0), 0), lat);
     for (int i = 0; i < 3000; i++) begin
       req_t q;
       q = plain(i % 2, good_page(i % 2, i % 8), (i / 2) % 2);
-      if (!dte_table[i % 2].r && !q.write) q.write = 1;
-      if (!dte_table[i % 2].w && q.write) q.write = 0;
+      if (!dte_table[i%2].r && !q.write) q.write = 1;
+      if (!dte_table[i%2].w && q.write) q.write = 0;
       directed_q.push_back(q);
     end
     cycles(200);
     start_count = responded;
-    start_time = now;
+    start_time  = now;
     cycles(2000);
     rate = real'(responded - start_count) / real'(now - start_time);
     $display("FIGURE req_throughput_all_hit %0.3f limit 0.95", rate);
     if (rate < 0.95) fail($sformatf("all-hit throughput %0.3f below 0.95", rate));
     wait_idle(5000);
-    u_tlb.force_where = 0;
+    u_tlb.force_where   = 0;
     u_ctx.evict_percent = 2;
-    u_tlb.mnt_percent = 3;
+    u_tlb.mnt_percent   = 3;
   endtask
 
   task automatic test_random(input int n, input int ready_percent);
@@ -1017,7 +1087,7 @@ module tb_req;
     gen_enable = 0;
     wait_idle(20000);
     fence_percent = 0;
-    inv_percent = 0;
+    inv_percent   = 0;
   endtask
 
   task automatic drain_and_fence();
@@ -1101,8 +1171,8 @@ module tb_req;
     drain_and_fence();
 
     $display("accepted %0d responded %0d events %0d fences %0d, mean latency %0d, max %0d",
-             accepted, responded, events_seen, fences_done, lat_sum / (responded > 0 ? responded : 1),
-             lat_max);
+             accepted, responded, events_seen, fences_done,
+             lat_sum / (responded > 0 ? responded : 1), lat_max);
     $display(
         "ctx misses %0d refusals %0d replays %0d, ptw starts %0d joins %0d waits %0d results %0d contained %0d cut %0d releases %0d",
         u_ctx.misses, u_ctx.refusals, u_ctx.replays, u_ptw.starts, u_ptw.joins, u_ptw.waits,
