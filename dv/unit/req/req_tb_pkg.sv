@@ -125,7 +125,14 @@ package req_tb_pkg;
     m.w = ((h >> 12) % 4) != 0;
     frame = mix(h);
     m.ppn = {8'd0, frame} << (m.size - `SK_PAGE_4K);
-    if (h % 16 == 0) begin
+    // two pasids of every domain have a bad pasid-table entry
+    if (pasid == 13) begin
+      m.status = `SK_ST_INVALID_DTE;
+      m.reason = `SK_IDE_PASID_NOT_VALID;
+    end else if (pasid == 14) begin
+      m.status = `SK_ST_DT_HW_ERROR;
+      m.reason = `SK_HW_DECERR;
+    end else if (h % 16 == 0) begin
       m.status = `SK_ST_PAGE_FAULT;
       m.reason = `SK_PF_NOT_PRESENT;
     end else if (h % 16 == 1) begin
@@ -172,6 +179,8 @@ package req_tb_pkg;
       return r;
     end
     if (m.status == `SK_ST_PT_HW_ERROR) return abort_rsp(1, `SK_EVT_PAGE_TABLE_HW_ERROR, m.reason);
+    if (m.status == `SK_ST_INVALID_DTE) return abort_rsp(1, `SK_EVT_INVALID_DEVICE_ENTRY, m.reason);
+    if (m.status == `SK_ST_DT_HW_ERROR) return abort_rsp(1, `SK_EVT_DEV_TABLE_HW_ERROR, m.reason);
     pr = m.r && d.r;
     pw = m.w && d.w;
     mask = (52'd1 << m.size) - 1;
