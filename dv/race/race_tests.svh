@@ -1189,6 +1189,323 @@ task automatic test_invalidate_random_race();
   finish_test();
 endtask
 
+// the reach of each invalidate-pages form
+
+task automatic scope_case(bit [15:0] rid, bit pasid_valid, bit [19:0] pasid, bit [63:0] va,
+                          bit [127:0] command, bit [51:0] entry, int size);
+  bit [63:0] e;
+  read_page(rid, pasid_valid, pasid, va);
+  send(rid, pasid_valid, pasid, va, 8, 0, `SK_KIND_ATS);
+  wait_idle();
+  begin_change();
+  e = read64(entry);
+  e[`SK_PTE_ADDR_HI:`SK_PTE_ADDR_LO] = random_pa() >> 12;
+  e[`SK_PTE_ADDR_HI:`SK_PTE_ADDR_LO] &= ~((40'h1 << (size - 12)) - 1);
+  write64(entry, e);
+  end_change();
+  begin
+    bit [127:0] commands[$];
+    commands.push_back(command);
+    cmd_then_wait(commands);
+  end
+  wait_completions();
+  read_page(rid, pasid_valid, pasid, va);
+  send(rid, pasid_valid, pasid, va + 64'h10, 8, 1, `SK_KIND_UNTRANSLATED);
+  send(rid, pasid_valid, pasid, va, 8, 0, `SK_KIND_ATS);
+  wait_idle();
+endtask
+
+task automatic test_invalidate_pages_scope();
+  bit [51:0] root;
+  bit [51:0] table_ptr;
+  bit [51:0] s1_roots[2];
+  group_t g;
+  start_block(16);
+  rc.check_enable = 0;
+
+  // stage 2 only: a 2 MiB page under a 4 KiB range, a 4 KiB page under 1 GiB
+  root = alloc_frame();
+  void'(map_page(1'b0, 52'h0, 0, root, 4, 64'h7_0020_0000, random_pa(), 2, 1, 1, 0));
+  map4k(root, 4, 64'h7_4000_3000, random_pa());
+  map4k(root, 4, 64'h7_8000_5000, random_pa());
+  map4k(root, 4, 64'h7_c000_7000, random_pa());
+  write_dte(1, stage2_dte(21, root, 4));
+  scope_case(1, 0, 0, 64'h7_0021_2340, cmd_inv_pages(21, 1, 0, 0, 0, 64'h7_0021_2000, 12),
+             leaf_entry(root, 4, 64'h7_0020_0000), 21);
+  scope_case(1, 0, 0, 64'h7_4000_3120, cmd_inv_pages(21, 1, 0, 0, 0, 64'h7_4000_0000, 30),
+             leaf_entry(root, 4, 64'h7_4000_3000), 12);
+  scope_case(1, 0, 0, 64'h7_8000_5000, cmd_inv_pages(21, 1, 0, 0, 0, 64'h0, 63),
+             leaf_entry(root, 4, 64'h7_8000_5000), 12);
+  scope_case(1, 0, 0, 64'h7_c000_7008, cmd_inv_pages(21, 1, 0, 0, 1, 64'h0, 0),
+             leaf_entry(root, 4, 64'h7_c000_7000), 12);
+
+  // stage 1 only: one PASID, then all PASIDs
+  table_ptr = alloc_frame();
+  for (int p = 0; p < 2; p++) begin
+    s1_roots[p] = alloc_frame();
+    mem[(table_ptr+52'(p*16))>>4] = make_pasid_entry(1, 3, s1_roots[p]);
+    for (int n = 0; n < 3; n++)
+      void'(map_page(1'b0, 52'h0, 0, s1_roots[p], 3, 64'h2_0000_0000 + 64'(n) * 64'h20_0000,
+                     random_pa(), 1, 1, 1, 0));
+  end
+  begin
+    dte_t d;
+    d = '{default: 0};
+    d.valid = 1;
+    d.mode = `SK_MODE_S1;
+    d.r = 1;
+    d.w = 1;
+    d.ats = 1;
+    d.domain = 22;
+    d.pt_ptr = table_ptr;
+    d.pt_size = 1;
+    write_dte(2, d);
+  end
+  read_page(2, 1, 0, 64'h2_0000_0000);
+  scope_case(2, 1, 1, 64'h2_0000_0040, cmd_inv_pages(22, 0, 0, 1, 0, 64'h2_0000_0000, 12),
+             leaf_entry(s1_roots[1], 3, 64'h2_0000_0000), 12);
+  scope_case(2, 1, 0, 64'h2_0020_0040, cmd_inv_pages(22, 0, 1, 0, 0, 64'h2_0000_0000, 22),
+             leaf_entry(s1_roots[0], 3, 64'h2_0020_0000), 12);
+  scope_case(2, 0, 0, 64'h2_0040_0040, cmd_inv_pages(22, 0, 0, 0, 0, 64'h2_0040_0000, 21),
+             leaf_entry(s1_roots[0], 3, 64'h2_0040_0000), 12);
+
+  // nested: a stage-2 range clears every nested entry of the domain
+  build_nested(3, 6, 2);
+  g = groups[3];
+  write_dte(3, group_dte(3, 1, 1, 1));
+  for (int i = 0; i < targets[3].size() && i < 4; i++) begin
+    target_t t;
+    bit [127:0] entry;
+    walk_t s1;
+    walk_t s2;
+    bit [51:0] leaf;
+    t = targets[3][i];
+    entry = read_line(g.pt_ptr + {t.pasid, 4'h0});
+    walk_entries.delete();
+    s1 = walk_stage(1'b0, 1'b1, {entry[`SK_PASID_ROOT_HI:`SK_PASID_ROOT_LO], 12'h000},
+                    entry[`SK_PASID_DEPTH_HI:`SK_PASID_DEPTH_LO], t.va, g.s2_root, g.s2_depth);
+    if (s1.fault) continue;
+    if (i % 2 == 0) begin
+      leaf = walk_entries[walk_entries.size()-1];
+      scope_case(3, t.pasid_valid, t.pasid, t.va, cmd_inv_pages(g.domain, 0, 0, t.pasid, 0,
+                 t.va & ~((64'h1 << s1.size) - 1), s1.size), leaf, s1.size);
+    end else begin
+      s2 = walk_stage(1'b1, 1'b0, g.s2_root, g.s2_depth, {12'h0, s1.pa}, 52'h0, 0);
+      if (s2.fault) continue;
+      leaf = leaf_entry(g.s2_root, g.s2_depth, {12'h0, s1.pa});
+      scope_case(3, t.pasid_valid, t.pasid, t.va, cmd_inv_pages(g.domain, 1, 0, 0, 0,
+                 {12'h0, s1.pa} & ~64'hfff, 12), leaf, s2.size);
+    end
+  end
+
+  // nested: a stage-1 table moved by the host, found through the walk cache
+  for (int i = 0; i < targets[3].size() && i < 3; i++) begin
+    target_t t;
+    bit [127:0] entry;
+    bit [51:0] table_gpa;
+    bit [51:0] leaf;
+    bit [51:0] old_frame;
+    bit [51:0] new_frame;
+    bit [63:0] e;
+    t = targets[3][i];
+    collect_path(3, t);
+    entry = read_line(g.pt_ptr + {t.pasid, 4'h0});
+    if (entry[`SK_PASID_DEPTH_HI:`SK_PASID_DEPTH_LO] < 2) continue;
+    read_page(3, t.pasid_valid, t.pasid, t.va);
+    wait_idle();
+
+    // the table below the root, as a guest physical page
+    walk_entries.delete();
+    void'(walk_stage(1'b0, 1'b1, {entry[`SK_PASID_ROOT_HI:`SK_PASID_ROOT_LO], 12'h000},
+                     entry[`SK_PASID_DEPTH_HI:`SK_PASID_DEPTH_LO], t.va, g.s2_root, g.s2_depth));
+    e = read64(walk_entries[g.s2_depth]);
+    if (e[`SK_PTE_NL_HI:`SK_PTE_NL_LO] == 0) continue;
+    table_gpa = {e[`SK_PTE_ADDR_HI:`SK_PTE_ADDR_LO], 12'h000};
+    leaf = leaf_entry(g.s2_root, g.s2_depth, {12'h0, table_gpa});
+    e = read64(leaf);
+    old_frame = {e[`SK_PTE_ADDR_HI:`SK_PTE_ADDR_LO], 12'h000};
+    begin_change();
+    new_frame = alloc_frame();
+    for (int k = 0; k < 256; k++) begin
+      bit [51:0] from;
+      from = old_frame + 52'(k * 16);
+      mem[(new_frame+52'(k*16))>>4] = read_line(from);
+      mem[from[51:4]] = '0;
+    end
+    e[`SK_PTE_ADDR_HI:`SK_PTE_ADDR_LO] = new_frame[51:12];
+    write64(leaf, e);
+    end_change();
+    begin
+      bit [127:0] commands[$];
+      commands.push_back(cmd_inv_pages(g.domain, 1, 0, 0, 0, {12'h0, table_gpa}, 12));
+      cmd_then_wait(commands);
+    end
+    wait_completions();
+    foreach (targets[3][j]) read_page(3, targets[3][j].pasid_valid, targets[3][j].pasid,
+                                      targets[3][j].va);
+    wait_idle();
+  end
+  finish_test();
+endtask
+
+// device-entry changes, some with the fetch of the old entry in flight
+
+task automatic device_change(bit [15:0] rid, dte_t now, bit [15:0] old_domain, bit old_stage1,
+                             bit in_flight, bit [63:0] va, bit pasid_valid);
+  bit [127:0] commands[$];
+  int first;
+  if (in_flight) begin
+    bit [127:0] flush[$];
+    flush.push_back(cmd_inv_device(rid));
+    cmd_then_wait(flush);
+    wait_completions();
+    mem_latency_min = 500;
+    mem_latency_max = 500;
+  end
+  first = next_serial();
+  read_page(rid, pasid_valid, 0, va);
+  send(rid, pasid_valid, 0, va + 64'h40, 8, 1, `SK_KIND_UNTRANSLATED);
+  if (in_flight) begin
+    wait_accepted(first);
+    wait_cycles(30);
+    mem_latency_min = 4;
+    mem_latency_max = 4;
+  end else begin
+    wait_idle();
+  end
+
+  begin_change();
+  write_dte(rid, now);
+  end_change();
+  commands.push_back(cmd_inv_device(rid));
+  commands.push_back(cmd_inv_pages(old_domain, !old_stage1, 1, 0, 1, 0, 0));
+  cmd_then_wait(commands);
+  if (in_flight) send(rid, pasid_valid, 0, va + 64'h80, 8, 0, `SK_KIND_UNTRANSLATED);
+  wait_completions();
+  read_page(rid, pasid_valid, 0, va);
+  send(rid, pasid_valid, 0, va + 64'h40, 8, 1, `SK_KIND_UNTRANSLATED);
+  send(rid, pasid_valid, 0, va, 8, 0, `SK_KIND_ATS);
+  wait_idle();
+  mem_latency_min = 50;
+  mem_latency_max = 300;
+endtask
+
+task automatic test_invalidate_device_entry();
+  bit [51:0] roots[2];
+  bit [51:0] tables[2];
+  bit [63:0] va;
+  dte_t d;
+  start_block(16);
+  rc.check_enable = 0;
+  va = 64'h3_0000_1000;
+  for (int k = 0; k < 2; k++) begin
+    roots[k] = alloc_frame();
+    map4k(roots[k], 3, va, random_pa(), 1, k == 0);
+    tables[k] = alloc_frame();
+    mem[tables[k][51:4]] = make_pasid_entry(1, 3, roots[k]);
+  end
+
+  // each pass has domains of its own, since a domain implies one set of roots
+  for (int in_flight = 0; in_flight < 2; in_flight++) begin
+    bit [15:0] rid;
+    bit [15:0] domain;
+    rid = 16'(4 + in_flight);
+    domain = 16'(31 + 10 * in_flight);
+    d = stage2_dte(domain, roots[0], 3);
+    write_dte(rid, d);
+    read_page(rid, 0, 0, va);
+    wait_idle();
+
+    // permissions, root, mode, then the PASID table
+    d.w = 0;
+    device_change(rid, d, domain, 0, in_flight, va, 0);
+    d.s2_root = roots[1];
+    d.domain = domain + 1;
+    device_change(rid, d, domain, 0, in_flight, va, 0);
+    d.mode = `SK_MODE_PASS;
+    device_change(rid, d, domain + 1, 0, in_flight, va, 0);
+    d = '{default: 0};
+    d.valid = 1;
+    d.mode = `SK_MODE_S1;
+    d.r = 1;
+    d.w = 1;
+    d.ats = 1;
+    d.domain = domain + 2;
+    d.pt_ptr = tables[0];
+    device_change(rid, d, domain + 1, 0, in_flight, va, 1);
+    d.pt_ptr = tables[1];
+    device_change(rid, d, domain + 2, 1, in_flight, va, 1);
+    d.valid = 0;
+    device_change(rid, d, domain + 2, 1, in_flight, va, 1);
+    d.valid = 1;
+    device_change(rid, d, domain + 2, 1, in_flight, va, 0);
+  end
+  finish_test();
+endtask
+
+// releases around the start of a completion wait's fence
+
+task automatic test_fence_release_race();
+  bit [51:0] root;
+  bit [63:0] pages[$];
+  start_block(16);
+  root = alloc_frame();
+  for (int n = 0; n < 8; n++) begin
+    pages.push_back(64'h2_0000_0000 + 64'(n) * 64'h1000);
+    map4k(root, 3, pages[n], random_pa());
+  end
+  write_dte(1, stage2_dte(14, root, 3));
+  foreach (pages[n]) read_page(1, 0, 0, pages[n]);
+  wait_idle();
+  mem_latency_min = 10;
+  mem_latency_max = 10;
+  release_delay_max = 1;
+
+  // one held release, let go at every cycle from the tail write on
+  for (int delay = 0; delay < 64; delay++) begin
+    int write;
+    longint posted;
+    write = next_serial();
+    release_hold <= 1'b1;
+    send(1, 0, 0, pages[delay%8] + 64'h40, 64, 1, `SK_KIND_UNTRANSLATED);
+    wait_answered(write);
+    wait_cycles(4);
+    posted = cycle;
+    begin
+      bit [127:0] commands[$];
+      commands.push_back(cmd_wait());
+      cmd_post(commands);
+    end
+    if (delay % 3 == 0) send(1, 0, 0, pages[(delay+1)%8], 8, 1, `SK_KIND_UNTRANSLATED);
+    while (cycle < posted + delay) @(posedge clk);
+    release_hold <= 1'b0;
+    wait_completions();
+    wait_idle();
+  end
+
+  // more waits queued than there are epochs, each behind held releases
+  release_hold <= 1'b1;
+  for (int n = 0; n < 6; n++) begin
+    bit [127:0] commands[$];
+    send(1, 0, 0, pages[n], 16, 1, `SK_KIND_UNTRANSLATED);
+    send(1, 0, 0, pages[n] + 64'h100, 16, 0, `SK_KIND_UNTRANSLATED);
+    wait_responses();
+    commands.push_back(cmd_wait());
+    cmd_post(commands);
+    wait_cycles(50);
+  end
+  wait_cycles(1000);
+  foreach (waits[i]) if (!waits[i].done && i < waits.size() - 6) fail("an earlier wait has not stored");
+  for (int i = waits.size() - 6; i < waits.size(); i++)
+    if (waits[i].done) fail($sformatf("completion wait %0d stored with every release held", i));
+  release_hold <= 1'b0;
+  wait_completions();
+  release_delay_max = 300;
+  mem_latency_min = 50;
+  mem_latency_max = 300;
+  finish_test();
+endtask
+
 task automatic run_test(string name);
   case (name)
     "nested_random_tables": test_nested_random_tables();
@@ -1206,6 +1523,9 @@ task automatic run_test(string name);
     "pasid_zero_without_pasid": test_pasid_zero_without_pasid();
     "ats_write_before_completion": test_ats_write_before_completion();
     "invalidate_random_race": test_invalidate_random_race();
+    "invalidate_pages_scope": test_invalidate_pages_scope();
+    "invalidate_device_entry": test_invalidate_device_entry();
+    "fence_release_race": test_fence_release_race();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
