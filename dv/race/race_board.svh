@@ -68,6 +68,7 @@ int gen_count;
 int dead_below;
 
 wait_t waits[$];
+bit contain_allowed[bit [15:0]];
 expect_t expected[$];
 beat_t beats[$];
 int stale_responses;
@@ -85,6 +86,7 @@ function automatic void board_reset();
   gen_count = 0;
   dead_below = 0;
   waits.delete();
+  contain_allowed.delete();
   expected.delete();
   beats.delete();
   stale_responses = 0;
@@ -204,6 +206,16 @@ function automatic void board_response(int tag);
   serial = e.serial;
   book_busy[tag] = 1'b0;
   predict_images(e, preds, gens);
+
+  // a RID that may be contained can also get the containment answer on a miss
+  if (contain_allowed.exists(e.rid) &&
+      (e.kind == `SK_KIND_UNTRANSLATED || e.kind == `SK_KIND_ATS)) begin
+    pred_t contained;
+    contained = (e.kind == `SK_KIND_ATS) ? pred_no_access(`SK_PF_CONTAINED) :
+        pred_abort(`SK_EVT_IO_PAGE_FAULT, `SK_PF_CONTAINED);
+    preds.push_back(contained);
+    gens.push_back(-1);
+  end
 
   stale = -2;
   foreach (preds[i]) begin

@@ -1506,6 +1506,177 @@ task automatic test_fence_release_race();
   finish_test();
 endtask
 
+// nested table rules at both stages
+
+function automatic bit [51:0] guest_table(bit [51:0] s2_root, bit r, bit w, bit present);
+  bit [51:0] gpa;
+  gpa = next_gpa;
+  next_gpa += 52'h1000;
+  if (present)
+    void'(map_page(1'b0, 52'h0, 0, s2_root, 4, {12'h0, gpa}, alloc_frame(), 1, r, w, 0));
+  return gpa;
+endfunction
+
+function automatic void guest_write(bit [51:0] s2_root, bit [51:0] table_gpa, int index,
+                                    bit [63:0] entry);
+  write64(entry_spa(1'b1, s2_root, 4, table_gpa, index), entry);
+endfunction
+
+task automatic test_nested_table_rules();
+  bit [51:0] s2_root;
+  bit [51:0] table_ptr;
+  bit [63:0] vas[8];
+  start_block(16);
+  s2_root = alloc_frame();
+  table_ptr = alloc_frame();
+  begin
+    dte_t d;
+    d = '{default: 0};
+    d.valid = 1;
+    d.mode = `SK_MODE_NESTED;
+    d.r = 1;
+    d.w = 1;
+    d.ats = 1;
+    d.domain = 50;
+    d.s2_root = s2_root;
+    d.s2_depth = 4;
+    d.pt_ptr = table_ptr;
+    d.pt_size = 3;
+    write_dte(1, d);
+    d.w = 0;
+    write_dte(2, d);
+  end
+
+  // one PASID per case: unreadable root, write-only table mapping, missing
+  // table, then stage sizes 2M/4K, 1G/2M, 4K/1G, 1G/1G and a PDE without R
+  for (int k = 0; k < 8; k++) begin
+    bit [51:0] root;
+    bit [51:0] middle;
+    bit [51:0] bottom;
+    bit [51:0] gpa;
+    int s1_leaf;
+    int s2_leaf;
+    walk_t s1;
+    vas[k] = 64'(k) * 64'h4000_0000 + 64'(k + 1) * 64'h20_0000 + 64'h3000 + 64'(k * 16);
+    root = guest_table(s2_root, k != 0, 1, 1);
+    middle = guest_table(s2_root, 1, k != 1, 1);
+    bottom = guest_table(s2_root, 1, 1, k != 2);
+    mem[(table_ptr+52'(k*16))>>4] = make_pasid_entry(1, 3, root);
+    gpa = 52'(k + 1) << 39;
+    s1_leaf = (k == 4 || k == 6) ? 3 : (k == 3) ? 2 : 1;
+    s2_leaf = (k == 4) ? 2 : (k == 5 || k == 6) ? 3 : 1;
+    if (s1_leaf == 3) guest_write(s2_root, root, k, make_pte(1, 1, 1, 0, gpa));
+    else guest_write(s2_root, root, k, make_pte(1, k != 7, 1, 2, middle));
+    if (s1_leaf == 2) guest_write(s2_root, middle, k + 1, make_pte(1, 1, 1, 0, gpa));
+    else if (s1_leaf == 1) guest_write(s2_root, middle, k + 1, make_pte(1, 1, 1, 1, bottom));
+    if (s1_leaf == 1 && k != 2) guest_write(s2_root, bottom, 3, make_pte(1, 1, k != 7, 0, gpa));
+    s1 = walk_stage(1'b0, 1'b1, root, 3, vas[k], s2_root, 4);
+    if (!s1.fault)
+      void'(map_page(1'b0, 52'h0, 0, s2_root, 4, {12'h0, s1.pa}, random_pa(), s2_leaf, 1, k != 1,
+                     0));
+  end
+
+  for (int pass = 0; pass < 2; pass++)
+    for (int k = 0; k < 8; k++) begin
+      bit [63:0] va;
+      va = vas[k] + (pass ? 64'h0 : 64'h40);
+      for (int r = 1; r <= 2; r++) begin
+        send(r, 1, k, va, 8, 0, `SK_KIND_UNTRANSLATED);
+        send(r, 1, k, va + 64'h8, 8, 1, `SK_KIND_UNTRANSLATED);
+        send(r, 1, k, va, 8, 0, `SK_KIND_ATS);
+      end
+      if (k >= 4 && k <= 6) send(1, 1, k, va + 64'h1_0000, 8, 0, `SK_KIND_ATS);
+      wait_responses();
+      wait_cycles(300);
+    end
+  finish_test();
+endtask
+
+// containment of a RID whose walk another RID has joined
+
+task automatic test_containment_joined_walk();
+  bit [51:0] root;
+  bit [63:0] pages[$];
+  bit [31:0] last;
+  int contained;
+  int ended;
+  int walked;
+  start_block(16);
+  rc.check_enable = 0;
+  reg_write(`SK_REG_CONTAIN_THRESH, 2);
+  ended = 0;
+  root = alloc_frame();
+  for (int n = 0; n < 16; n++) begin
+    pages.push_back(64'h1_0000_0000 + 64'(n) * 64'h20_0000 + 64'h5000);
+    map4k(root, 4, pages[n], random_pa());
+  end
+  for (int r = 1; r <= 6; r++) begin
+    write_dte(r, stage2_dte(60, root, 4));
+    read_page(r, 0, 0, pages[15]);
+  end
+  wait_idle();
+
+  // CONTAIN_LAST names the last RID contained, so each round has its own pair
+  contained = 0;
+  for (int round = 0; round < 3; round++) begin
+    bit [15:0] faulty;
+    bit [15:0] other;
+    int probe;
+    faulty = 16'(1 + 2 * round);
+    other = faulty + 1;
+    contain_allowed[faulty] = 1'b1;
+    mem_latency_min = 150;
+    mem_latency_max = 150;
+
+    // a valid page walked for one RID and joined by the other, then a fault storm
+    walked = next_serial();
+    read_page(faulty, 0, 0, pages[round]);
+    read_page(other, 0, 0, pages[round] + 64'h10);
+    send(other, 0, 0, pages[round] + 64'h20, 8, 1, `SK_KIND_UNTRANSLATED);
+    for (int n = 0; n < 20; n++)
+      read_page(faulty, 0, 0, 64'h80_0000_0000 + 64'(round * 32 + n) * 64'h1000);
+    wait_responses(40000);
+    mem_latency_min = 50;
+    mem_latency_max = 300;
+
+    reg_read(`SK_REG_CONTAIN_LAST, last);
+    if (records[walked].status) ended++;
+    if (last == {1'b1, 15'h0, faulty}) begin
+      contained++;
+
+      // a miss of the contained RID is answered without a walk, hits as usual
+      probe = next_serial();
+      read_page(faulty, 0, 0, pages[4+round]);
+      wait_answered(probe);
+      if (!records[probe].status || table_reads_since(records[probe].accept) > 0)
+        fail($sformatf("a miss of contained RID %0d at %h: status %0d, %0d table reads", faulty,
+                       pages[4+round], records[probe].status,
+                       table_reads_since(records[probe].accept)));
+      probe = next_serial();
+      read_page(faulty, 0, 0, pages[round] + 64'h30);
+      wait_answered(probe);
+      if (records[probe].status) fail("a TLB hit of a contained RID was not served");
+      read_page(other, 0, 0, pages[8+round]);
+      wait_idle();
+    end
+
+    // invalidate device entry ends containment
+    begin
+      bit [127:0] commands[$];
+      commands.push_back(cmd_inv_device(faulty));
+      cmd_then_wait(commands);
+    end
+    wait_completions();
+    contain_allowed.delete(faulty);
+    read_page(faulty, 0, 0, pages[4+round] + 64'h40);
+    read_page(faulty, 0, 0, pages[12+round]);
+    wait_idle();
+  end
+  $display("FIGURE containment_joined_walk contained in %0d of 3 rounds, joined walk ended in %0d",
+           contained, ended);
+  finish_test();
+endtask
+
 task automatic run_test(string name);
   case (name)
     "nested_random_tables": test_nested_random_tables();
@@ -1526,6 +1697,8 @@ task automatic run_test(string name);
     "invalidate_pages_scope": test_invalidate_pages_scope();
     "invalidate_device_entry": test_invalidate_device_entry();
     "fence_release_race": test_fence_release_race();
+    "nested_table_rules": test_nested_table_rules();
+    "containment_joined_walk": test_containment_joined_walk();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
