@@ -33,10 +33,10 @@ task automatic hold_release(int tag, longint due, int limit = 50000);
   found  = 1'b0;
   while (!found && waited < limit) begin
     foreach (rc.releases[i])
-      if (rc.releases[i].tag == tag) begin
-        rc.releases[i].due = due;
-        found = 1'b1;
-      end
+    if (rc.releases[i].tag == tag) begin
+      rc.releases[i].due = due;
+      found = 1'b1;
+    end
     if (!found) begin
       @(posedge clk);
       waited++;
@@ -200,8 +200,8 @@ task automatic test_ats_answers();
     if (chance(85)) begin
       target_t t;
       t = targets[g][$urandom%targets[g].size()];
-      rc.send(r, t.pasid_valid, t.pasid, t.va, 8, $urandom % 2, chance(80) ? `SK_KIND_ATS :
-                `SK_KIND_UNTRANSLATED);
+      rc.send(r, t.pasid_valid, t.pasid, t.va, 8, $urandom % 2, chance(80
+              ) ? `SK_KIND_ATS : `SK_KIND_UNTRANSLATED);
     end else rc.send(r, 0, 0, random_va(1 + $urandom % 4), 8, 0, `SK_KIND_ATS);
   end
   sys_finish();
@@ -213,7 +213,7 @@ task automatic test_ats_write_before_completion();
   bit [63:0] pa;
   sys_start(16);
   set_watchdog(200000);
-  reg_write(`SK_REG_ATS_TIMEOUT, 30000);
+  reg_write(`SK_REG_ATS_TIMEOUT, 4000);
   atsc_never_percent = 100;
   release_delay_max  = 50;
   build_group(0, `SK_MODE_S2, 4);
@@ -231,15 +231,22 @@ task automatic test_ats_write_before_completion();
 
     pa = {12'h000, random_pa()} & ~64'hfff;
     first = atsi_seen.size();
-    batch.push_back(cmd_inv_iotlb(2, round[0], 20'h5, 1'b0, 64'h0000_7000_0000 + 64'(round) * 64'h20_0000, 21));
+    batch.push_back(cmd_inv_iotlb(
+                    2, round[0], 20'h5, 1'b0, 64'h0000_7000_0000 + 64'(round) * 64'h20_0000, 21));
     batch.push_back(cmd_completion_wait(1'b1, 1'b0, 32'h5a00 + round, FLAG_BASE + 52'(round * 4)));
     cmd_post(batch);
     wait_atsi(first + 1);
     a = atsi_seen[first];
     if (a.rid != 2 || a.addr != 64'h0000_7000_0000 + 64'(round) * 64'h20_0000 || a.size != 21 ||
         a.pasid_valid != round[0] || (round[0] && a.pasid != 20'h5))
-      fail($sformatf("ats invalidation rid %h pasid %0d/%h addr %h size %0d", a.rid, a.pasid_valid,
-                     a.pasid, a.addr, a.size));
+      fail($sformatf(
+           "ats invalidation rid %h pasid %0d/%h addr %h size %0d",
+           a.rid,
+           a.pasid_valid,
+           a.pasid,
+           a.addr,
+           a.size
+           ));
 
     // the device's own translated write, then its completion
     rc.send(2, 0, 0, pa | 64'h80, 64, 1, `SK_KIND_TRANSLATED);
@@ -281,7 +288,8 @@ task automatic test_completion_wait_release_order();
   build_group(0, `SK_MODE_S2, 6);
   write_device(1, group_dte(0, 1, 1, 1));
   t = targets[0][0];
-  for (int k = 0; k < targets[0].size(); k++) single(1, 0, 0, targets[0][k].va, 8, 0, `SK_KIND_UNTRANSLATED);
+  for (int k = 0; k < targets[0].size(); k++)
+    single(1, 0, 0, targets[0][k].va, 8, 0, `SK_KIND_UNTRANSLATED);
   rc.wait_idle();
 
   for (int round = 0; round < 4; round++) begin
@@ -298,8 +306,8 @@ task automatic test_completion_wait_release_order();
     else rc.send(1, 0, 0, targets[0][round].va, 64, round != 1, `SK_KIND_UNTRANSLATED);
     wait_accept(tag);
     wait_cycles(30);
-    cmd_one(cmd_completion_wait(1'b1, round == 2, 32'hbeef_0000 + round, FLAG_BASE + 52'h40 +
-                                52'(round * 4)));
+    cmd_one(cmd_completion_wait(
+            1'b1, round == 2, 32'hbeef_0000 + round, FLAG_BASE + 52'h40 + 52'(round * 4)));
     posted = cycle;
     wait_cycles(400);
     if (find_write(13, posted) >= 0) fail("store while a response is held");
@@ -317,8 +325,14 @@ task automatic test_completion_wait_release_order();
     store = find_write(13, posted);
     if (store < 0) fail("completion-wait store missing");
     else if (!release_cycle.exists(tag) || axi_writes[store].aw_cycle <= release_cycle[tag])
-      fail($sformatf("round %0d: store at %0d, release at %0d", round, axi_writes[store].aw_cycle,
-                     release_cycle.exists(tag) ? release_cycle[tag] : -1));
+      fail($sformatf(
+           "round %0d: store at %0d, release at %0d",
+           round,
+           axi_writes[store].aw_cycle,
+           release_cycle.exists(
+               tag
+           ) ? release_cycle[tag] : -1
+           ));
     rc.wait_idle();
   end
 
@@ -329,7 +343,8 @@ task automatic test_completion_wait_release_order();
   end
   cmd_one(cmd_completion_wait(1'b1, 1'b0, 32'h600d, FLAG_BASE + 52'h80));
   wait_completions();
-  for (int k = 0; k < targets[0].size(); k++) rc.send(1, 0, 0, targets[0][k].va, 8, k % 2, `SK_KIND_UNTRANSLATED);
+  for (int k = 0; k < targets[0].size(); k++)
+    rc.send(1, 0, 0, targets[0][k].va, 8, k % 2, `SK_KIND_UNTRANSLATED);
   sys_finish();
 endtask
 
@@ -352,8 +367,8 @@ task automatic test_ats_invalidation_timeout();
 
   // late but inside the timeout: completes, no event
   first = atsi_seen.size();
-  post_pair(cmd_inv_iotlb(5, 0, 0, 0, 64'h1000_0000, 12),
-            cmd_completion_wait(1, 0, 32'h1, FLAG_BASE));
+  post_pair(cmd_inv_iotlb(5, 0, 0, 0, 64'h1000_0000, 12), cmd_completion_wait(1, 0, 32'h1, FLAG_BASE
+            ));
   wait_atsi(first + 1);
   complete_ats(5, atsi_seen[first].itag, atsi_seen[first].cycle + timeout / 2);
   wait_completions();
@@ -368,8 +383,8 @@ task automatic test_ats_invalidation_timeout();
 
   // never answered: timeout event, counted complete
   first = atsi_seen.size();
-  post_pair(cmd_inv_iotlb(6, 1, 20'h77, 0, 64'h2000_0000, 13),
-            cmd_completion_wait(1, 0, 32'h2, FLAG_BASE + 4));
+  post_pair(cmd_inv_iotlb(6, 1, 20'h77, 0, 64'h2000_0000, 13), cmd_completion_wait(
+            1, 0, 32'h2, FLAG_BASE + 4));
   wait_atsi(first + 1);
   sys_events.push_back(timeout_event(atsi_seen[first]));
   wait_completions();
@@ -379,7 +394,7 @@ task automatic test_ats_invalidation_timeout();
     if (store < 0 || axi_writes[store].aw_cycle < atsi_seen[first].cycle + timeout)
       fail("completion wait finished before the timeout");
   end
-  quarantined_itag  = atsi_seen[first].itag;
+  quarantined_itag = atsi_seen[first].itag;
   quarantined_since = atsi_seen[first].cycle;
 
   // ITags go round robin and skip the quarantined one
@@ -393,8 +408,12 @@ task automatic test_ats_invalidation_timeout();
   for (int i = first; i < atsi_seen.size(); i++) begin
     if (atsi_seen[i].itag == quarantined_itag &&
         atsi_seen[i].cycle < quarantined_since + 5 * timeout - 2)
-      fail($sformatf("quarantined ITag %0d reused at cycle %0d, timed out after %0d", quarantined_itag,
-                     atsi_seen[i].cycle, quarantined_since));
+      fail($sformatf(
+           "quarantined ITag %0d reused at cycle %0d, timed out after %0d",
+           quarantined_itag,
+           atsi_seen[i].cycle,
+           quarantined_since
+           ));
     if (i > first && atsi_seen[i].itag != (atsi_seen[i-1].itag + 1) % 32 &&
         !(atsi_seen[i].itag == (atsi_seen[i-1].itag + 2) % 32 &&
           (atsi_seen[i-1].itag + 1) % 32 == quarantined_itag))
@@ -415,8 +434,9 @@ task automatic test_ats_invalidation_timeout();
     bit reused;
     reused = 1'b0;
     for (int i = first; i < atsi_seen.size(); i++)
-      if (atsi_seen[i].itag == quarantined_itag) reused = 1'b1;
-    if (!reused) fail($sformatf("ITag %0d not used again after its late completion", quarantined_itag));
+    if (atsi_seen[i].itag == quarantined_itag) reused = 1'b1;
+    if (!reused)
+      fail($sformatf("ITag %0d not used again after its late completion", quarantined_itag));
   end
   wait_cycles(200);
 
@@ -427,8 +447,12 @@ task automatic test_ats_invalidation_timeout();
   wait_atsi(first + 10, 20 * timeout);
   for (int n = 0; n < 10; n++) sys_events.push_back(timeout_event(atsi_seen[first+n]));
   if (atsi_seen[first+8].cycle < atsi_seen[first].cycle + timeout)
-    fail($sformatf("ninth ats invalidation at cycle %0d, first at %0d, timeout %0d",
-                   atsi_seen[first+8].cycle, atsi_seen[first].cycle, timeout));
+    fail($sformatf(
+         "ninth ats invalidation at cycle %0d, first at %0d, timeout %0d",
+         atsi_seen[first+8].cycle,
+         atsi_seen[first].cycle,
+         timeout
+         ));
   fence(32'h3, FLAG_BASE + 8);
   reg_value(`SK_REG_CW_STATUS, count);
   sys_finish();
@@ -460,7 +484,7 @@ task automatic test_ats_completion_timeout_race();
         delay = effective + d;
         if (delay < 1) delay = 1;
         address = 64'h6000_0000 + 64'(cases) * 64'h1000;
-        first = atsi_seen.size();
+        first   = atsi_seen.size();
         cmd_one(cmd_inv_iotlb(11, 0, 0, 0, address, 12));
         wait_atsi(first + 1);
         // presented in the cycle after its due cycle, taken one edge later
@@ -484,14 +508,18 @@ task automatic test_ats_completion_timeout_race();
     bit timed_out;
     timed_out = 1'b0;
     foreach (ring_events[k])
-      if (ring_events[k].kind == `SK_EVT_IOTLB_INV_TIMEOUT && ring_events[k].addr == addresses[i])
-        timed_out = 1'b1;
+    if (ring_events[k].kind == `SK_EVT_IOTLB_INV_TIMEOUT && ring_events[k].addr == addresses[i])
+      timed_out = 1'b1;
     if (offsets[i] <= delays[i] && timed_out)
-      fail($sformatf("completion %0d cycles after the handshake, timeout %0d: timed out",
-                     offsets[i], delays[i]));
+      fail(
+          $sformatf(
+          "completion %0d cycles after the handshake, timeout %0d: timed out", offsets[i], delays[i]
+          ));
     if (offsets[i] > delays[i] + 2 && !timed_out)
-      fail($sformatf("completion %0d cycles after the handshake, timeout %0d: completed",
-                     offsets[i], delays[i]));
+      fail(
+          $sformatf(
+          "completion %0d cycles after the handshake, timeout %0d: completed", offsets[i], delays[i]
+          ));
     if (timed_out) begin
       event_t e;
       e = '{default: 0};
@@ -501,8 +529,8 @@ task automatic test_ats_completion_timeout_race();
       e.addr = addresses[i];
       sys_events.push_back(e);
     end
-    $display("completion at +%0d, timeout %0d: %s", offsets[i], delays[i], timed_out ?
-             "timed out" : "completed");
+    $display("completion at +%0d, timeout %0d: %s", offsets[i], delays[i],
+             timed_out ? "timed out" : "completed");
   end
   sys_check_events();
 endtask
@@ -531,7 +559,8 @@ task automatic test_ats_reset_outstanding();
   atsc_never_percent = 100;
 
   first = atsi_seen.size();
-  for (int n = 0; n < 4; n++) cmd_one(cmd_inv_iotlb(3, 0, 0, 0, 64'h7000_0000 + 64'(n) * 64'h1000, 12));
+  for (int n = 0; n < 4; n++)
+    cmd_one(cmd_inv_iotlb(3, 0, 0, 0, 64'h7000_0000 + 64'(n) * 64'h1000, 12));
   wait_atsi(first + 4);
   for (int n = 0; n < 4; n++) old_itags.push_back(atsi_seen[first+n].itag);
 
@@ -551,13 +580,15 @@ task automatic test_ats_reset_outstanding();
   reg_write(`SK_REG_ATS_TIMEOUT, timeout);
   foreach (old_itags[i]) complete_ats(3, old_itags[i], cycle + 20 + 300 * i);
   first = atsi_seen.size();
-  post_pair(cmd_inv_iotlb(3, 0, 0, 0, 64'h7200_0000, 12),
-            cmd_completion_wait(1, 0, 32'h77, FLAG_BASE));
+  post_pair(cmd_inv_iotlb(3, 0, 0, 0, 64'h7200_0000, 12), cmd_completion_wait(
+            1, 0, 32'h77, FLAG_BASE));
   posted = cycle;
   wait_atsi(first + 1);
   if (atsi_seen[first].first_valid < posted + timeout)
-    fail($sformatf("first ats invalidation after reset presented %0d cycles after its command",
-                   atsi_seen[first].first_valid - posted));
+    fail($sformatf(
+         "first ats invalidation after reset presented %0d cycles after its command",
+         atsi_seen[first].first_valid - posted
+         ));
   if (atsi_seen[first].addr != 64'h7200_0000)
     fail($sformatf("first invalidation after reset has address %h", atsi_seen[first].addr));
 
@@ -578,8 +609,10 @@ task automatic test_ats_reset_outstanding();
   posted = cycle;
   wait_atsi(first + 1);
   if (atsi_seen[first].first_valid > posted + timeout / 2)
-    $display("second invalidation after reset presented %0d cycles after its command",
-             atsi_seen[first].first_valid - posted);
+    $display(
+        "second invalidation after reset presented %0d cycles after its command",
+        atsi_seen[first].first_valid - posted
+    );
   fence(32'h78, FLAG_BASE + 4);
   sys_finish();
 endtask

@@ -89,11 +89,14 @@ task automatic sys_check_events(int dropped = 0);
     end
     match = 1'b0;
     foreach (sys_events[j])
-      if (merge_key(sys_events[j]) == key && sys_events[j].write == ring_events[i].write &&
-          sys_events[j].addr == ring_events[i].addr &&
-          (sys_events[j].reason == ring_events[i].reason ||
-           (contained && was_containable.exists(ring_events[i].rid))))
-        match = 1'b1;
+    if (merge_key(
+            sys_events[j]
+        ) == key && sys_events[j].write == ring_events[i].write &&
+            sys_events[j].addr == ring_events[i].addr &&
+            (sys_events[j].reason == ring_events[i].reason || (contained && was_containable.exists(
+            ring_events[i].rid
+        ))))
+      match = 1'b1;
     if (!match)
       fail($sformatf("event fields differ from every occurrence: %s", event_text(ring_events[i])));
     if (ring_events[i].count == 0) fail($sformatf("event count 0: %s", event_text(ring_events[i])));
@@ -102,22 +105,23 @@ task automatic sys_check_events(int dropped = 0);
   end
   if (dropped == 0) begin
     foreach (expected[key])
-      if (!seen.exists(key) || seen[key] != expected[key])
-        fail($sformatf(
-             "event key %h: %0d occurrences expected, %0d in the ring",
-             key,
-             expected[key],
-             seen.exists(
-                 key
-             ) ? seen[key] : 0
-             ));
+    if (!seen.exists(key) || seen[key] != expected[key])
+      fail($sformatf(
+           "event key %h: %0d occurrences expected, %0d in the ring",
+           key,
+           expected[key],
+           seen.exists(
+               key
+           ) ? seen[key] : 0
+           ));
     foreach (seen[key])
-      if (!expected.exists(key))
-        fail($sformatf("event key %h: %0d occurrences, none expected", key, seen[key]));
+    if (!expected.exists(key))
+      fail($sformatf("event key %h: %0d occurrences, none expected", key, seen[key]));
   end else if (seen_total + dropped != expected_total) begin
-    fail($sformatf(
-         "events: %0d in the ring and %0d dropped, %0d expected", seen_total, dropped, expected_total
-         ));
+    fail(
+        $sformatf(
+        "events: %0d in the ring and %0d dropped, %0d expected", seen_total, dropped, expected_total
+        ));
   end
   $display("events: %0d expected occurrences, %0d records in the ring, %0d dropped",
            expected_total, ring_events.size(), dropped);
@@ -160,9 +164,9 @@ endtask
 // index of the first write on an id at or after a cycle, -1 if none
 function automatic int find_write(int id, longint from_cycle = 0, bit [51:0] address = '1);
   foreach (axi_writes[i])
-    if (axi_writes[i].id == id && axi_writes[i].aw_cycle >= from_cycle &&
+  if (axi_writes[i].id == id && axi_writes[i].aw_cycle >= from_cycle &&
         (address == '1 || axi_writes[i].addr == address))
-      return i;
+    return i;
   return -1;
 endfunction
 
@@ -170,9 +174,9 @@ function automatic int count_writes(int id, longint from_cycle = 0, longint to_c
   int n;
   n = 0;
   foreach (axi_writes[i])
-    if (axi_writes[i].id == id && axi_writes[i].aw_cycle >= from_cycle &&
+  if (axi_writes[i].id == id && axi_writes[i].aw_cycle >= from_cycle &&
         (to_cycle < 0 || axi_writes[i].aw_cycle < to_cycle))
-      n++;
+    n++;
   return n;
 endfunction
 

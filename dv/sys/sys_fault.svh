@@ -46,7 +46,7 @@ task automatic test_fault_containment();
   for (int r = 20; r < 100; r++) write_device(r, plain_dte(`SK_MODE_PASS, 1, 1, 0, 16'(200 + r)));
   // root entry 5 is not present
   fault_base = 64'h5 << 39;
-  hit_page = targets[0][0];
+  hit_page   = targets[0][0];
 
   // serial faults never hold eight waiting walks, so the requester stays free
   reg_write(`SK_REG_CONTAIN_THRESH, 4);
@@ -76,7 +76,9 @@ task automatic test_fault_containment();
     rc.wait_responses();
     reg_value(`SK_REG_CONTAIN_LAST, value);
     bursts++;
-  end while (value != contain_last_of(10) && bursts < 8);
+  end while (value != contain_last_of(
+      10
+  ) && bursts < 8);
   if (value != contain_last_of(10))
     fail($sformatf("CONTAIN_LAST %h after %0d bursts of faults", value, bursts));
   $display("contained after %0d bursts", bursts);
@@ -87,11 +89,12 @@ task automatic test_fault_containment();
   reads = table_reads;
   for (int n = 0; n < 10; n++)
     single(10, 0, 0, fault_base + 64'h7_0000_0000 + 64'(n) * 64'h1000, 8, 0, `SK_KIND_UNTRANSLATED);
-  if (table_reads != reads) fail($sformatf("%0d table reads for a contained requester",
-                                           table_reads - reads));
+  if (table_reads != reads)
+    fail($sformatf("%0d table reads for a contained requester", table_reads - reads));
   single(10, 0, 0, hit_page.va + 64'h40, 8, 0, `SK_KIND_UNTRANSLATED);
   single(10, 0, 0, {12'h0, random_pa()} & ~64'hfff, 64, 1, `SK_KIND_TRANSLATED);
-  for (int k = 0; k < targets[0].size(); k++) single(11, 0, 0, targets[0][k].va, 8, 0, `SK_KIND_UNTRANSLATED);
+  for (int k = 0; k < targets[0].size(); k++)
+    single(11, 0, 0, targets[0][k].va, 8, 0, `SK_KIND_UNTRANSLATED);
   settle_events();
   expect_reasons(10, mark, `SK_PF_CONTAINED, "contained requester");
 
@@ -112,7 +115,8 @@ task automatic test_fault_containment();
   strict_pages.delete();
   mark = ring_events.size();
   single(10, 0, 0, fault_base + 64'h9_0000_0000, 8, 0, `SK_KIND_UNTRANSLATED);
-  for (int k = 0; k < targets[0].size(); k++) single(10, 0, 0, targets[0][k].va, 8, 1, `SK_KIND_UNTRANSLATED);
+  for (int k = 0; k < targets[0].size(); k++)
+    single(10, 0, 0, targets[0][k].va, 8, 1, `SK_KIND_UNTRANSLATED);
   settle_events();
   expect_reasons(10, mark, `SK_PF_NOT_PRESENT | `SK_PF_STAGE2, "after invalidate device entry");
   expect_reg(`SK_REG_CONTAIN_LAST, 32'hffff_ffff, contain_last_of(10), "CONTAIN_LAST kept");
@@ -121,8 +125,8 @@ task automatic test_fault_containment();
   reg_write(`SK_REG_CONTAIN_THRESH, 0);
   for (int burst = 0; burst < 4; burst++) begin
     for (int n = 0; n < 48; n++)
-      rc.send(13, 0, 0, fault_base + 64'(burst * 64 + n) * 64'h20_0000 + 64'h1000, 8, 0,
-              `SK_KIND_UNTRANSLATED);
+    rc.send(13, 0, 0, fault_base + 64'(burst * 64 + n) * 64'h20_0000 + 64'h1000, 8, 0,
+            `SK_KIND_UNTRANSLATED);
     rc.wait_responses();
   end
   expect_reg(`SK_REG_CONTAIN_LAST, 32'hffff_ffff, contain_last_of(10), "CONTAIN_LAST, threshold 0");
@@ -253,14 +257,15 @@ task automatic isolation_run(int requesters, bit with_fault, int window, int lea
   wait_cycles(lead);
   start = cycle;
   at_start = 0;
-  for (int r = 0; r < requesters; r++) at_start += responses_by_rid.exists(r) ? responses_by_rid[r] : 0;
+  for (int r = 0; r < requesters; r++)
+    at_start += responses_by_rid.exists(r) ? responses_by_rid[r] : 0;
   contained_at = -1;
   half = 0;
   while (cycle < start + window) begin
     wait_cycles(250);
     if (cycle - start >= window / 2 && half == 0) begin
       for (int r = 0; r < requesters; r++)
-        half += responses_by_rid.exists(r) ? responses_by_rid[r] : 0;
+      half += responses_by_rid.exists(r) ? responses_by_rid[r] : 0;
       if (half == 0) half = 1;
     end
     if (with_fault && contained_at < 0) begin
@@ -291,13 +296,13 @@ task automatic test_fault_isolation(int variant);
   bit [31:0] value;
   int mark;
   bit [31:0] dropped;
-  name = variant == 0 ? "one_read" : (variant == 1 ? "two_read" : "hostile");
+  name   = variant == 0 ? "one_read" : (variant == 1 ? "two_read" : "hostile");
   window = 30000;
-  lead = 500;
+  lead   = 500;
   set_watchdog(600000);
   sys_start(128, 8, 4);
-  mem_latency_min = 50;
-  mem_latency_max = 300;
+  mem_latency_min   = 50;
+  mem_latency_max   = 300;
   release_delay_max = 300;
   build_hit_domains(64, 0);
   case (variant)
@@ -314,8 +319,8 @@ task automatic test_fault_isolation(int variant);
   set_ctrl(1 << `SK_CTRL_TE | 1 << `SK_CTRL_CMD_EN | 1 << `SK_CTRL_EVT_EN);
 
   // warm caches
-  for (int r = 0; r < 64; r++) foreach (hit_pages[k]) rc.send(r, 0, 0, hit_pages[k], 64, 0,
-                                                             `SK_KIND_UNTRANSLATED);
+  for (int r = 0; r < 64; r++)
+    foreach (hit_pages[k]) rc.send(r, 0, 0, hit_pages[k], 64, 0, `SK_KIND_UNTRANSLATED);
   rc.wait_idle();
 
   isolation_run(64, 1'b0, window, lead, base_hits, base_half, unused);
@@ -325,8 +330,9 @@ task automatic test_fault_isolation(int variant);
   $display("FIGURE fault_isolation_%s %0.1f limit 10 window %0d cycles", name, loss, window);
   $display("fault_isolation_%s: hits per cycle %0.3f alone, %0.3f with the faulting requester",
            name, real'(base_hits) / window, real'(fault_hits) / window);
-  $display("fault_isolation_%s: contained %0d cycles into the window, loss %0.1f%% over its second half",
-           name, contained_at, loss_half);
+  $display(
+      "fault_isolation_%s: contained %0d cycles into the window, loss %0.1f%% over its second half",
+      name, contained_at, loss_half);
 
   // Containment needs eight waiting walks, which slow walks always build up. With
   // short walks it may not happen, and then the walk's own reason is expected.

@@ -108,8 +108,9 @@ always @(posedge clk) begin
     if (m_rsp_valid && requests_since_reset == 0)
       fail("response presented after reset before any new request");
     if (axi_quiet_expected && (arvalid || awvalid))
-      fail($sformatf("memory access after reset with nothing enabled: arvalid %b awvalid %b",
-                     arvalid, awvalid));
+      fail($sformatf(
+           "memory access after reset with nothing enabled: arvalid %b awvalid %b", arvalid, awvalid
+           ));
   end
 end
 
@@ -175,13 +176,21 @@ always @(posedge clk) begin
       tag = s_req_tag;
       requests_seen++;
       accepted_tags.push_back(tag);
-      accept_cycle[tag] = cycle;
+      accept_cycle[tag]   = cycle;
       override_valid[tag] = 1'b0;
       // address bits 63:52 of a translated request are ignored
       if (s_req_kind == `SK_KIND_TRANSLATED && s_req_addr[63:52] != 0) begin
-        override_pred[tag] = predict(s_req_rid, s_req_pasid_valid, s_req_pasid,
-                                     {12'h000, s_req_addr[51:0]}, s_req_len, s_req_write,
-                                     s_req_kind);
+        override_pred[tag] = predict(
+          s_req_rid,
+          s_req_pasid_valid,
+          s_req_pasid,
+          {
+            12'h000, s_req_addr[51:0]
+          },
+          s_req_len,
+          s_req_write,
+          s_req_kind
+        );
         override_valid[tag] = 1'b1;
       end
     end
@@ -232,8 +241,7 @@ function automatic void check_sys_response(int tag);
   kind = rc.slot[tag].kind;
   va = rc.slot[tag].va;
   p = rc.slot[tag].pred;
-  if (override_valid.exists(tag))
-    if (override_valid[tag]) p = override_pred[tag];
+  if (override_valid.exists(tag)) if (override_valid[tag]) p = override_pred[tag];
   if (!responses_by_rid.exists(rid)) responses_by_rid[rid] = 0;
   responses_by_rid[rid]++;
   what = $sformatf(
@@ -254,8 +262,7 @@ function automatic void check_sys_response(int tag);
 
   // a contained requester's misses fault without a walk
   relaxed = containable.exists(rid) && kind != `SK_KIND_TRANSLATED &&
-      !strict_pages.exists(page_key(rid, va)) &&
-      p.event_type != `SK_EVT_INVALID_DEVICE_REQUEST &&
+      !strict_pages.exists(page_key(rid, va)) && p.event_type != `SK_EVT_INVALID_DEVICE_REQUEST &&
       p.event_type != `SK_EVT_INVALID_DEVICE_ENTRY && p.event_type != `SK_EVT_DEV_TABLE_HW_ERROR;
 
   if (containable.exists(rid)) was_containable[rid] = 1'b1;

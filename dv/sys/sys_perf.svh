@@ -35,16 +35,16 @@ endtask
 task automatic test_throughput_all_hit();
   real rate;
   real latency;
-  int misses;
-  int window;
+  int  misses;
+  int  window;
   window = 10000;
   set_watchdog(200000);
   sys_start(128);
   release_delay_max = 300;
   build_hit_domains(65, 0);
 
-  for (int r = 0; r < 65; r++) foreach (hit_pages[k]) rc.send(r, 0, 0, hit_pages[k], 64, 0,
-                                                             `SK_KIND_UNTRANSLATED);
+  for (int r = 0; r < 65; r++)
+    foreach (hit_pages[k]) rc.send(r, 0, 0, hit_pages[k], 64, 0, `SK_KIND_UNTRANSLATED);
   rc.wait_idle();
 
   hit_window(64, window, 1000, rate, misses, latency);
@@ -65,9 +65,9 @@ endtask
 task automatic shared_iova_run(int pages, string name);
   real rate;
   real latency;
-  int misses;
-  int window;
-  int reads;
+  int  misses;
+  int  window;
+  int  reads;
   window = 10000;
   sys_start(128);
   release_delay_max = 300;
@@ -77,13 +77,14 @@ task automatic shared_iova_run(int pages, string name);
     build_group(g, `SK_MODE_S2, 0);
     groups[g].s2_depth = 3 + g % 2;
     foreach (hit_pages[k])
-      void'(map_page(0, 0, 0, groups[g].s2_root, groups[g].s2_depth, hit_pages[k], random_pa(), 1,
-                     1, 1, 0));
+    void'(map_page(
+        0, 0, 0, groups[g].s2_root, groups[g].s2_depth, hit_pages[k], random_pa(), 1, 1, 1, 0
+    ));
     write_device(g, group_dte(g, 1, 1, 0));
   end
   for (int pass = 0; pass < 2; pass++) begin
     for (int r = 0; r < 64; r++)
-      foreach (hit_pages[k]) rc.send(r, 0, 0, hit_pages[k], 64, pass, `SK_KIND_UNTRANSLATED);
+    foreach (hit_pages[k]) rc.send(r, 0, 0, hit_pages[k], 64, pass, `SK_KIND_UNTRANSLATED);
     rc.wait_idle();
   end
 

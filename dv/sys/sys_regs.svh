@@ -65,8 +65,8 @@ task automatic expect_reg(bit [11:0] address, bit [31:0] mask, bit [31:0] value,
   bit [31:0] data;
   reg_value(address, data);
   if ((data & mask) != value)
-    fail($sformatf("%s: register %h reads %h, expected %h under mask %h", what, address, data,
-                   value, mask));
+    fail($sformatf(
+         "%s: register %h reads %h, expected %h under mask %h", what, address, data, value, mask));
 endtask
 
 task automatic test_register_access();
@@ -83,8 +83,8 @@ task automatic test_register_access();
     apb_access(1'b0, register_map[i].offset, 0, 0, data, error);
     if (error) fail($sformatf("%s: pslverr on read", register_map[i].name));
     if (data != register_map[i].reset)
-      fail($sformatf("%s: reset value %h, expected %h", register_map[i].name, data,
-                     register_map[i].reset));
+      fail($sformatf(
+           "%s: reset value %h, expected %h", register_map[i].name, data, register_map[i].reset));
     shadow[register_map[i].offset] = register_map[i].reset;
   end
   foreach (register_map[i]) begin
@@ -92,10 +92,10 @@ task automatic test_register_access();
         register_map[i].name == "IRQ_STATUS" || register_map[i].name == "DROP_COUNT")
       continue;
     apb_access(1'b1, register_map[i].offset, 32'hffff_ffff, 4'hf, data, error);
-    if (error) fail($sformatf("%s: pslverr on a write to a read-only register",
-                              register_map[i].name));
-    expect_reg(register_map[i].offset, 32'hffff_ffff, register_map[i].reset,
-               {register_map[i].name, " after a write"});
+    if (error)
+      fail($sformatf("%s: pslverr on a write to a read-only register", register_map[i].name));
+    expect_reg(register_map[i].offset, 32'hffff_ffff, register_map[i].reset, {
+               register_map[i].name, " after a write"});
   end
 
   // read-write registers with every strobe pattern, rings and translation off; ring
@@ -107,7 +107,7 @@ task automatic test_register_access();
   for (int pass = 0; pass < 16; pass++) begin
     foreach (register_map[i]) begin
       bit [31:0] value;
-      bit [3:0] strobe;
+      bit [ 3:0] strobe;
       if (!register_map[i].writable || register_map[i].name == "CTRL" ||
           register_map[i].name == "CMD_SIZE" || register_map[i].name == "EVT_SIZE")
         continue;
@@ -120,8 +120,8 @@ task automatic test_register_access();
     end
     foreach (register_map[i]) begin
       if (!register_map[i].writable || register_map[i].name == "CTRL") continue;
-      expect_reg(register_map[i].offset, 32'hffff_ffff, shadow[register_map[i].offset],
-                 $sformatf("%s pass %0d", register_map[i].name, pass));
+      expect_reg(register_map[i].offset, 32'hffff_ffff, shadow[register_map[i].offset], $sformatf(
+                 "%s pass %0d", register_map[i].name, pass));
     end
   end
   foreach (register_map[i]) begin
@@ -134,8 +134,8 @@ task automatic test_register_access();
       if (register_map[i].name == "DT_SIZE" && k == 5) value = 32'h1_ffff;
       reg_write(register_map[i].offset, value);
       shadow[register_map[i].offset] = written_value(register_map[i], 0, value, 4'hf);
-      expect_reg(register_map[i].offset, 32'hffff_ffff, shadow[register_map[i].offset],
-                 {register_map[i].name, " limits"});
+      expect_reg(register_map[i].offset, 32'hffff_ffff, shadow[register_map[i].offset], {
+                 register_map[i].name, " limits"});
     end
   end
   reg_write(`SK_REG_CMD_SIZE, 15);
@@ -155,9 +155,28 @@ task automatic test_register_access();
   // unmapped and misaligned accesses
   begin
     bit [11:0] bad[$];
-    bad = '{12'h018, 12'h01c, 12'h02c, 12'h044, 12'h048, 12'h04c, 12'h068, 12'h06c, 12'h08c,
-            12'h090, 12'h100, 12'h800, 12'hffc, 12'h009, 12'h00e, 12'h015, 12'h083, 12'h002,
-            12'h05d, 12'h07a};
+    bad = '{
+        12'h018,
+        12'h01c,
+        12'h02c,
+        12'h044,
+        12'h048,
+        12'h04c,
+        12'h068,
+        12'h06c,
+        12'h08c,
+        12'h090,
+        12'h100,
+        12'h800,
+        12'hffc,
+        12'h009,
+        12'h00e,
+        12'h015,
+        12'h083,
+        12'h002,
+        12'h05d,
+        12'h07a
+    };
     foreach (bad[k]) begin
       apb_access(1'b0, bad[k], 0, 0, data, error);
       if (!error) fail($sformatf("read of %h: no pslverr", bad[k]));
@@ -168,8 +187,8 @@ task automatic test_register_access();
   end
   foreach (register_map[i])
     if (register_map[i].writable && register_map[i].name != "CTRL")
-      expect_reg(register_map[i].offset, 32'hffff_ffff, shadow[register_map[i].offset],
-                 {register_map[i].name, " after bad accesses"});
+      expect_reg(register_map[i].offset, 32'hffff_ffff, shadow[register_map[i].offset], {
+                 register_map[i].name, " after bad accesses"});
   expect_reg(`SK_REG_CTRL, 32'hffff_ffff, 32'h0, "CTRL after bad accesses");
   expect_reg(`SK_REG_IRQ_STATUS, 32'hffff_ffff, 32'h0, "IRQ_STATUS after bad accesses");
 
@@ -196,7 +215,8 @@ task automatic test_register_access();
   reg_write(`SK_REG_EVT_BASE_LO, 32'h0900_0000);
   expect_reg(`SK_REG_EVT_TAIL, 32'hffff_ffff, 32'h10, "EVT_TAIL written while enabled");
   expect_reg(`SK_REG_EVT_SIZE, 32'hffff_ffff, 32'h4, "EVT_SIZE written while enabled");
-  expect_reg(`SK_REG_EVT_BASE_LO, 32'hffff_ffff, EVT_BASE[31:0], "EVT_BASE_LO written while enabled");
+  expect_reg(`SK_REG_EVT_BASE_LO, 32'hffff_ffff, EVT_BASE[31:0],
+             "EVT_BASE_LO written while enabled");
 
   // overflow: paced events fill the ring's 15 records and leave one queued, then
   // every event of a burst finds the ring full and is dropped
@@ -317,10 +337,10 @@ endfunction
 // the event write that moved the tail past an offset
 function automatic int record_write(bit [51:0] address, longint from_cycle);
   foreach (axi_writes[i])
-    if (axi_writes[i].id == 14 && axi_writes[i].addr == address &&
+  if (axi_writes[i].id == 14 && axi_writes[i].addr == address &&
         axi_writes[i].aw_cycle >= from_cycle && axi_writes[i].resp == 2'b00 &&
         axi_writes[i].b_cycle >= 0)
-      return i;
+    return i;
   return -1;
 endfunction
 
@@ -377,15 +397,18 @@ task automatic test_msi_interrupts();
   single(30, 0, 0, 64'h7000, 8, 1, `SK_KIND_UNTRANSLATED);
   wait_cycles(1000);
   if (irq) fail("irq high with MSI on");
-  index = find_write(15, mark);
+  index  = find_write(15, mark);
   record = record_write(EVT_BASE + 52'(tail), mark);
   if (index < 0) fail("no MSI for the event-written cause");
   else begin
     check_msi_write(index, msi_address, msi_data);
     if (record < 0) fail("event record write not seen");
     else if (axi_writes[index].aw_cycle <= axi_writes[record].b_cycle)
-      fail($sformatf("MSI at cycle %0d, before the record's write response at %0d",
-                     axi_writes[index].aw_cycle, axi_writes[record].b_cycle));
+      fail($sformatf(
+           "MSI at cycle %0d, before the record's write response at %0d",
+           axi_writes[index].aw_cycle,
+           axi_writes[record].b_cycle
+           ));
   end
 
   // a cause that is still set sends nothing more
@@ -401,7 +424,8 @@ task automatic test_msi_interrupts();
   cmd_one(cmd_completion_wait(0, 1, 0, 0));
   wait_completions();
   wait_cycles(300);
-  if (msi_count(mark) != 1) fail($sformatf("%0d MSIs for a completion-wait cause", msi_count(mark)));
+  if (msi_count(mark) != 1)
+    fail($sformatf("%0d MSIs for a completion-wait cause", msi_count(mark)));
   else check_msi_write(find_write(15, mark), msi_address, msi_data);
 
   reg_write(`SK_REG_IRQ_STATUS, 32'hf);
@@ -422,10 +446,10 @@ task automatic test_msi_interrupts();
     else if (record < 0) fail("record of the illegal command not written");
     else
       foreach (axi_writes[i])
-        if (axi_writes[i].id == 15 && axi_writes[i].aw_cycle >= mark &&
+      if (axi_writes[i].id == 15 && axi_writes[i].aw_cycle >= mark &&
             axi_writes[i].aw_cycle <= axi_writes[record].b_cycle)
-          fail("MSI of the halt before the record of the illegal command");
-    mem[(CMD_BASE + 52'(offset)) >> 4] = cmd_inv_device(3);
+        fail("MSI of the halt before the record of the illegal command");
+    mem[(CMD_BASE+52'(offset))>>4] = cmd_inv_device(3);
     reg_write(`SK_REG_STATUS, 32'h1);
     wait_cmd_idle();
   end

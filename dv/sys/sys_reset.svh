@@ -32,7 +32,7 @@ endtask
 task automatic release_in_first_cycle(int tag, output longint taken);
   longint start;
   start = cycle;
-  own_rel_tag <= tag;
+  own_rel_tag   <= tag;
   own_rel_valid <= 1'b1;
   do @(posedge clk); while (!s_rel_ready && cycle - start < 10);
   taken = cycle - start;
@@ -42,16 +42,15 @@ endtask
 task automatic completion_in_first_cycle(bit [15:0] rid, int itag, output longint taken);
   longint start;
   start = cycle;
-  own_atsc_rid <= rid;
-  own_atsc_itag <= itag;
+  own_atsc_rid   <= rid;
+  own_atsc_itag  <= itag;
   own_atsc_valid <= 1'b1;
   do @(posedge clk); while (!s_atsc_ready && cycle - start < 10);
   taken = cycle - start;
   own_atsc_valid <= 1'b0;
 endtask
 
-task automatic apb_in_first_cycle(output longint taken, output bit [31:0] data,
-                                  output bit error);
+task automatic apb_in_first_cycle(output longint taken, output bit [31:0] data, output bit error);
   longint start;
   start = cycle;
   apb_access(1'b0, `SK_REG_ATS_TIMEOUT, 0, 0, data, error);
@@ -92,7 +91,7 @@ task automatic test_reset_mid_traffic();
     if (round == 2) mem_stall_percent = 60;
     wait_cycles(20 + $urandom % 200);
     rc.keep_presented();
-    old_tag = rc.releases.size() > 0 ? rc.releases[0].tag : 17;
+    old_tag  = rc.releases.size() > 0 ? rc.releases[0].tag : 17;
     old_itag = atsi_seen.size() > 0 ? atsi_seen[$].itag : 3;
 
     // an apb access abandoned by the reset
@@ -110,9 +109,9 @@ task automatic test_reset_mid_traffic();
     own_psel <= 1'b0;
     own_penable <= 1'b0;
     wait_cycles(1 + $urandom % 8);
-    rsp_stall_percent = 0;
+    rsp_stall_percent  = 0;
     atsi_stall_percent = 0;
-    mem_stall_percent = 0;
+    mem_stall_percent  = 0;
     axi_quiet_expected = 1'b1;
 
     // every port in the first cycle after the reset
@@ -122,13 +121,18 @@ task automatic test_reset_mid_traffic();
       completion_in_first_cycle(reset_rids[0], old_itag, atsc_taken);
       apb_in_first_cycle(apb_taken, data, error);
     join
-    if (rel_taken != 2) fail($sformatf("release in the first cycle after reset taken after %0d cycles",
-                                       rel_taken));
+    if (rel_taken != 2)
+      fail($sformatf("release in the first cycle after reset taken after %0d cycles", rel_taken));
     if (atsc_taken != 2)
-      fail($sformatf("completion in the first cycle after reset taken after %0d cycles", atsc_taken));
+      fail($sformatf("completion in the first cycle after reset taken after %0d cycles", atsc_taken
+           ));
     if (apb_taken != 2 || error || data != 32'h0001_0000)
-      fail($sformatf("apb access in the first cycle after reset: %0d cycles, error %0d, data %h",
-                     apb_taken, error, data));
+      fail($sformatf(
+           "apb access in the first cycle after reset: %0d cycles, error %0d, data %h",
+           apb_taken,
+           error,
+           data
+           ));
 
     released = cycle;
     while (!s_req_ready && cycle - released < 1100) @(posedge clk);
@@ -144,7 +148,8 @@ task automatic test_reset_mid_traffic();
     reg_value(`SK_REG_MSI_DATA, data);
     if (data != 0) fail($sformatf("MSI_DATA after reset reads %h", data));
     reg_value(`SK_REG_ATS_TIMEOUT, ats_timeout);
-    if (ats_timeout != 32'h0001_0000) fail($sformatf("ATS_TIMEOUT after reset reads %h", ats_timeout));
+    if (ats_timeout != 32'h0001_0000)
+      fail($sformatf("ATS_TIMEOUT after reset reads %h", ats_timeout));
     if (irq) fail("irq high after reset");
     axi_quiet_expected = 1'b0;
 
