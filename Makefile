@@ -18,8 +18,8 @@ all: lint test elab
 ci: lint test elab
 
 lint:
-	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module $(TOP) -f $(RTL_F)
-	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module $(TOP) -DSK_ASAP7_MACROS \
+	verilator --lint-only -Wall --top-module $(TOP) -f $(RTL_F)
+	verilator --lint-only -Wall --top-module $(TOP) -DSK_ASAP7_MACROS syn/lint_macros.vlt \
 	  -f syn/macros.f -f $(RTL_F)
 	slang --top $(TOP) -f $(RTL_F)
 	slang --top $(TOP) -DSK_ASAP7_MACROS -f syn/macros.f -f $(RTL_F)

@@ -123,8 +123,6 @@ module sk_iommu (
   wire                      p1_pasid_valid;
   wire [   `SK_PASID_W-1:0] p1_pasid;
   wire [      `SK_VA_W-1:0] p1_addr;
-  wire                      p1_write;
-  wire [    `SK_KIND_W-1:0] p1_kind;
 
   // maintenance requests to the entry arbiter
   wire                      mnt_valid;
@@ -400,8 +398,6 @@ module sk_iommu (
       .p1_pasid_valid   (p1_pasid_valid),
       .p1_pasid         (p1_pasid),
       .p1_addr          (p1_addr),
-      .p1_write         (p1_write),
-      .p1_kind          (p1_kind),
       .mnt_valid        (mnt_valid),
       .mnt_scan         (mnt_scan),
       .c2_hit           (c2_hit),

@@ -32,8 +32,6 @@ module sk_req (
     output wire p1_pasid_valid,
     output wire [`SK_PASID_W-1:0] p1_pasid,
     output wire [`SK_VA_W-1:0] p1_addr,
-    output wire p1_write,
-    output wire [`SK_KIND_W-1:0] p1_kind,
     input wire mnt_valid,
     input wire mnt_scan,
     input wire c2_hit,
@@ -124,6 +122,10 @@ module sk_req (
     output wire [`SK_VA_W-1:0] ev_addr,
     input wire cfg_te
 );
+
+  // request fields of cycle 1 kept inside the tracker
+  wire p1_write;
+  wire [`SK_KIND_W-1:0] p1_kind;
 
   localparam EPOCH_W = 2;
 

@@ -36,8 +36,8 @@ module tb_req;
   wire p1_pasid_valid;
   wire [`SK_PASID_W-1:0] p1_pasid;
   wire [`SK_VA_W-1:0] p1_addr;
-  wire p1_write;
-  wire [`SK_KIND_W-1:0] p1_kind;
+  wire p1_write = u_dut.p1_write;
+  wire [`SK_KIND_W-1:0] p1_kind = u_dut.p1_kind;
   wire mnt_valid;
   wire mnt_scan;
   wire c2_hit;
@@ -166,8 +166,6 @@ module tb_req;
       .p1_pasid_valid   (p1_pasid_valid),
       .p1_pasid         (p1_pasid),
       .p1_addr          (p1_addr),
-      .p1_write         (p1_write),
-      .p1_kind          (p1_kind),
       .mnt_valid        (mnt_valid),
       .mnt_scan         (mnt_scan),
       .c2_hit           (c2_hit),
