@@ -49,9 +49,12 @@ def candidates():
 
 
 def shuf(items, seed):
+    # a keyed stream cipher over zeros gives shuf a fixed, well-mixed byte source
     source = f"/tmp/mutant_seed_{seed}"
     with open(source, "wb") as out:
-        out.write((f"{seed}" * 4096).encode())
+        out.write(subprocess.run(["openssl", "enc", "-aes-256-ctr", "-nosalt", "-pbkdf2",
+                                  "-pass", f"pass:{seed}"], input=bytes(1 << 20),
+                                 capture_output=True, check=True).stdout)
     text = "\n".join(items) + "\n"
     result = subprocess.run(["shuf", f"--random-source={source}"], input=text,
                             capture_output=True, text=True, check=True)
