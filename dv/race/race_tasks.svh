@@ -304,8 +304,10 @@ endtask
 
 // end of every test: all answered and released, waits done, events checked
 task automatic finish_test();
+  bit [127:0] commands[$];
+  cmd_then_wait(commands);
   wait_idle();
-  if (waits_posted > 0) wait_completions();
+  wait_completions();
   foreach (book_busy[i]) if (book_busy[i]) fail($sformatf("tag %0d never answered", i));
   settle_events();
   check_events();

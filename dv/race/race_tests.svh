@@ -925,6 +925,18 @@ task automatic test_waiting_miss_invalidate();
     if (fetches == 0)
       fail("the waiting miss did not re-read its device entry after the invalidation");
 
+    // it got its walker after the change, so it walks from the new root
+    begin
+      bit [51:0] stale_root;
+      stale_root = round ? new_root : old_root;
+      walk_entries.delete();
+      void'(walk_stage(1'b1, 1'b0, stale_root, 3, y_va, 52'h0, 0));
+      foreach (walk_entries[k])
+        if (table_reads_since(posted, walk_entries[k]) > 0)
+          fail($sformatf("walk read %h of the old root's tables after the invalidation",
+                         walk_entries[k]));
+    end
+
     // nothing from the old root is cached
     read_page(5, 0, 0, y_va + 64'h40);
     read_page(6, 0, 0, y_va + 64'h50);
