@@ -746,20 +746,19 @@ task automatic splinter_case(bit [15:0] rid, bit [15:0] domain, int depth, bit [
   big = 12 + 9 * (depth - 1);
   top = root + 52'(va_index(base_va, depth) * 8);
   write64(top, make_pte(1, 1, 1, 0, base_pa));
-  for (int n = 0; n < 40; n++) map4k(root, depth, other_va + 64'(n) * 64'h1000, random_pa());
+  for (int n = 0; n < 80; n++) map4k(root, depth, other_va + 64'(n) * 64'h1000, random_pa());
   write_dte(rid, stage2_dte(domain, root, depth, 1, 1, 1));
 
-  // two splinters, and the walk's own answer
-  read_page(rid, 0, 0, base_va + 64'h10);
-  wait_idle();
-  read_page(rid, 0, 0, base_va + 64'h20_0020);
-  send(rid, 0, 0, base_va + 64'h20_0000, 8, 0, `SK_KIND_ATS);
-  wait_idle();
-
-  // 40 fills in a row replace every micro-TLB entry
-  for (int n = 0; n < 40; n++) begin
-    read_page(rid, 0, 0, other_va + 64'(n) * 64'h1000);
-    wait_responses();
+  // Two walks leave two splinters. Forty fills in a row after each walk
+  // replace every micro-TLB entry, so the second walk misses both TLBs.
+  for (int k = 0; k < 2; k++) begin
+    read_page(rid, 0, 0, base_va + 64'(k) * 64'h20_0000 + 64'h10);
+    send(rid, 0, 0, base_va + 64'(k) * 64'h20_0000, 8, 0, `SK_KIND_ATS);
+    wait_idle();
+    for (int n = 0; n < 40; n++) begin
+      read_page(rid, 0, 0, other_va + 64'(k * 40 + n) * 64'h1000);
+      wait_responses();
+    end
   end
 
   // answers from the splinters alone
