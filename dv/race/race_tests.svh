@@ -375,6 +375,27 @@ task automatic test_axi_error_joined_walk();
     for (int r = 1; r <= 3; r++) send(r, 0, 0, va, 8, 0, `SK_KIND_UNTRANSLATED);
     wait_responses(20000);
   end
+
+  // the final stage-2 read of a nested walk
+  build_nested(5, 4, 1);
+  for (int r = 7; r <= 9; r++) write_dte(r, group_dte(5, 1, r != 8, 1));
+  for (int i = 0; i < targets[5].size(); i++) begin
+    target_t t;
+    bit [51:0] bad;
+    t = targets[5][i];
+    collect_path(5, t);
+    bad = path_entries[path_entries.size()-1];
+    error_line[bad[51:4]] = 1'b1;
+    mem_latency_min = 120;
+    mem_latency_max = 120;
+    for (int r = 7; r <= 9; r++) send(r, t.pasid_valid, t.pasid, t.va, 8, r == 8, `SK_KIND_UNTRANSLATED);
+    wait_responses(40000);
+    error_line.delete();
+    for (int r = 7; r <= 9; r++) send(r, t.pasid_valid, t.pasid, t.va, 8, 0, `SK_KIND_UNTRANSLATED);
+    wait_responses(40000);
+  end
+  mem_latency_min = 50;
+  mem_latency_max = 300;
   $display("FIGURE axi_error_reads_of_failing_line %0d for 12 requests", joined_reads);
   finish_test();
 endtask
