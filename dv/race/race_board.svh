@@ -72,8 +72,6 @@ bit contain_allowed[bit [15:0]];
 expect_t expected[$];
 beat_t beats[$];
 int stale_responses;
-int fresh_after_wait;
-bit board_quiet;
 
 function automatic void board_reset();
   foreach (book_busy[i]) begin
@@ -90,7 +88,6 @@ function automatic void board_reset();
   expected.delete();
   beats.delete();
   stale_responses = 0;
-  fresh_after_wait = 0;
 endfunction
 
 // table changes, one generation per begin and end
@@ -254,8 +251,6 @@ function automatic void board_response(int tag);
            entry_text(tag),
            stale
            ));
-  end else if (e.first_gen > 0 && gens.size() > 1) begin
-    fresh_after_wait++;
   end
   add_expected_events(e, preds, matched);
 endfunction

@@ -324,6 +324,67 @@ task automatic test_invalidate_during_walk();
     mem_latency_max = 300;
   end
   $display("FIGURE invalidate_during_walk old %0d new %0d", old_count, new_count);
+
+  // the same around the read of a table pointer, which the walk cache may keep
+  offsets = 0;
+  for (int offset = -60; offset <= 24; offset += 3) begin
+    bit [63:0] va;
+    bit [51:0] pointer;
+    bit [51:0] table_new;
+    int serial;
+    longint issued;
+    longint data_due;
+    int ar;
+    va = 64'h3_0000_0000 + 64'(offsets) * 64'h20_0000 + 64'($urandom % 256) * 64'h1000;
+    map4k(root, 4, va, random_pa());
+    map4k(root, 4, va + 64'h1000, random_pa());
+    pointer = entry_at(root, 4, va, 2);
+    offsets++;
+
+    mem_latency_min = 150;
+    mem_latency_max = 150;
+    serial = next_serial();
+    issued = cycle;
+    read_page(1, 0, 0, va);
+    ar = -1;
+    while (ar < 0) begin
+      @(posedge clk);
+      for (int i = mem_log.size() - 1; i >= 0 && mem_log[i].cycle >= issued; i--)
+      if (!mem_log[i].write && mem_log[i].id < 8 && mem_log[i].addr[51:4] == pointer[51:4])
+        ar = i;
+      if (cycle - issued > 5000) $fatal(1, "no read of the table pointer of %h", va);
+    end
+    data_due = mem_log[ar].cycle + 150;
+    mem_latency_min = 3;
+    mem_latency_max = 3;
+    while (cycle < data_due + offset) @(posedge clk);
+
+    // the pointer moves to a new table with other pages
+    begin_change();
+    table_new = alloc_frame();
+    for (int k = 0; k < 512; k++) begin
+      bit [63:0] old_entry;
+      old_entry = read64(entry_at(root, 4, va, 1) - 52'(va_index(va, 1) * 8) + 52'(k * 8));
+      if (old_entry[`SK_PTE_P])
+        write64(table_new + 52'(k * 8), make_pte(1, 1, 1, 0, random_pa()));
+    end
+    write64(pointer, make_pte(1, 1, 1, 1, table_new));
+    end_change();
+    begin
+      bit [127:0] commands[$];
+      commands.push_back(cmd_inv_pages(3, 1, 0, 0, 0, va & ~64'h1f_ffff, 21));
+      cmd_then_wait(commands);
+    end
+    wait_completions();
+    wait_answered(serial);
+
+    // another page under the moved pointer, which no TLB holds
+    read_page(2, 0, 0, va + 64'h1000);
+    read_page(1, 0, 0, va);
+    wait_idle();
+    mem_latency_min = 50;
+    mem_latency_max = 300;
+  end
   finish_test();
 endtask
 
@@ -1203,6 +1264,8 @@ task automatic test_invalidate_random_race();
   next_rid = 1;
   for (int g = 0; g < 4; g++) add_requesters(g, 2, next_rid);
 
+  rsp_stall_percent = 15;
+  mem_stall_percent = 10;
   for (int round = 0; round < 40; round++) begin
     bit [127:0] commands[$];
     repeat (10 + $urandom % 30) begin
@@ -1213,11 +1276,23 @@ task automatic test_invalidate_random_race();
     wait_cycles($urandom % 400);
     begin_change();
     repeat (1 + $urandom % 2) random_change($urandom % 4, commands);
+
+    // device permissions change alone, so only the device entry is invalidated
+    if (chance(30)) begin
+      bit [15:0] rid;
+      dte_t d;
+      rid = rid_list[$urandom%rid_list.size()];
+      d = group_dte(rid_group[rid], chance(80), chance(70), chance(80));
+      write_dte(rid, d);
+      commands.push_back(cmd_inv_device(rid));
+    end
     end_change();
     cmd_then_wait(commands);
     if (chance(40)) wait_completions();
     if (round % 8 == 7) wait_responses();
   end
+  rsp_stall_percent = 0;
+  mem_stall_percent = 0;
   finish_test();
 endtask
 
