@@ -1784,6 +1784,109 @@ task automatic test_containment_joined_walk();
   finish_test();
 endtask
 
+// an entry change placed around the return of its context fetch
+
+task automatic fetch_race(bit [15:0] rid, bit [15:0] domain, bit pasid_mode, bit [51:0] roots[2],
+                          bit [51:0] table_ptr, bit [63:0] va, int offset, int serial_in);
+  bit [51:0] line;
+  bit [127:0] commands[$];
+  bit [127:0] flush[$];
+  longint issued;
+  longint data_due;
+  int ar;
+  int old_index;
+  old_index = serial_in % 2;
+
+  mem_latency_min = 3;
+  mem_latency_max = 3;
+  flush.push_back(cmd_inv_device(rid));
+  cmd_then_wait(flush);
+  wait_completions();
+
+  line = pasid_mode ? table_ptr : DT_BASE + 52'(rid * 32);
+  mem_latency_min = 150;
+  mem_latency_max = 150;
+  issued = cycle;
+  read_page(rid, 0, 0, va);
+  ar = -1;
+  while (ar < 0) begin
+    @(posedge clk);
+    for (int i = mem_log.size() - 1; i >= 0 && mem_log[i].cycle >= issued; i--)
+    if (!mem_log[i].write && mem_log[i].id >= 8 && mem_log[i].id < 12 &&
+        mem_log[i].addr[51:4] == line[51:4])
+      ar = i;
+    if (cycle - issued > 5000) $fatal(1, "no context read of %h", line);
+  end
+  data_due = mem_log[ar].cycle + 150;
+  mem_latency_min = 3;
+  mem_latency_max = 3;
+  while (cycle < data_due + offset) @(posedge clk);
+
+  begin_change();
+  if (pasid_mode) mem[table_ptr[51:4]] = make_pasid_entry(1, 3, roots[1-old_index]);
+  else write_dte(rid, stage2_dte(domain, roots[1-old_index], 3));
+  end_change();
+  commands.push_back(cmd_inv_device(rid));
+  commands.push_back(cmd_inv_pages(domain, !pasid_mode, 0, 0, 1, 0, 0));
+  cmd_then_wait(commands);
+  wait_completions();
+  wait_idle();
+
+  // only the new root from here on, also for a page the first request did not touch
+  read_page(rid, 0, 0, va);
+  read_page(rid, 0, 0, va + 64'h1000);
+  wait_idle();
+  mem_latency_min = 50;
+  mem_latency_max = 300;
+endtask
+
+task automatic test_invalidate_during_fetch();
+  bit [51:0] s2_roots[2];
+  bit [51:0] s1_roots[2];
+  bit [51:0] table_ptr;
+  int serial;
+  start_block(16);
+  rc.check_enable = 0;
+  for (int k = 0; k < 2; k++) begin
+    s2_roots[k] = alloc_frame();
+    s1_roots[k] = alloc_frame();
+  end
+  for (int n = 0; n < 40; n++)
+    for (int k = 0; k < 2; k++) begin
+      bit [63:0] va;
+      va = 64'h4_0000_0000 + 64'(n) * 64'h20_0000;
+      map4k(s2_roots[k], 3, va, random_pa());
+      map4k(s2_roots[k], 3, va + 64'h1000, random_pa());
+      void'(map_page(1'b0, 52'h0, 0, s1_roots[k], 3, va, random_pa(), 1, 1, 1, 0));
+      void'(map_page(1'b0, 52'h0, 0, s1_roots[k], 3, va + 64'h1000, random_pa(), 1, 1, 1, 0));
+    end
+  table_ptr = alloc_frame();
+  mem[table_ptr[51:4]] = make_pasid_entry(1, 3, s1_roots[0]);
+  write_dte(3, stage2_dte(70, s2_roots[0], 3));
+  begin
+    dte_t d;
+    d = '{default: 0};
+    d.valid = 1;
+    d.mode = `SK_MODE_S1;
+    d.r = 1;
+    d.w = 1;
+    d.ats = 1;
+    d.domain = 71;
+    d.pt_ptr = table_ptr;
+    write_dte(4, d);
+  end
+
+  serial = 0;
+  for (int offset = -16; offset <= 24; offset += 2) begin
+    fetch_race(3, 70, 0, s2_roots, table_ptr, 64'h4_0000_0000 + 64'(serial) * 64'h20_0000, offset,
+               serial);
+    fetch_race(4, 71, 1, s1_roots, table_ptr, 64'h4_0000_0000 + 64'(serial) * 64'h20_0000, offset,
+               serial);
+    serial++;
+  end
+  finish_test();
+endtask
+
 task automatic run_test(string name);
   case (name)
     "nested_random_tables": test_nested_random_tables();
@@ -1804,6 +1907,7 @@ task automatic run_test(string name);
     "invalidate_pages_scope": test_invalidate_pages_scope();
     "invalidate_device_entry": test_invalidate_device_entry();
     "fence_release_race": test_fence_release_race();
+    "invalidate_during_fetch": test_invalidate_during_fetch();
     "nested_table_rules": test_nested_table_rules();
     "containment_joined_walk": test_containment_joined_walk();
     default: $fatal(1, "unknown test %s", name);
