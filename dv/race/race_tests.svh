@@ -1887,6 +1887,111 @@ task automatic test_invalidate_during_fetch();
   finish_test();
 endtask
 
+// invalidations around the stage-1 leaf and the last stage-2 read of nested walks
+
+task automatic test_invalidate_during_nested_walk();
+  bit [51:0] s2_root;
+  bit [51:0] table_ptr;
+  bit [51:0] root;
+  bit [51:0] middle;
+  int index;
+  int old_count;
+  start_block(16);
+  rc.check_enable = 0;
+  s2_root = alloc_frame();
+  table_ptr = alloc_frame();
+  root = guest_table(s2_root, 1, 1, 1);
+  middle = guest_table(s2_root, 1, 1, 1);
+  guest_write(s2_root, root, 0, make_pte(1, 1, 1, 2, middle));
+  mem[table_ptr[51:4]] = make_pasid_entry(1, 3, root);
+  begin
+    dte_t d;
+    d = '{default: 0};
+    d.valid = 1;
+    d.mode = `SK_MODE_NESTED;
+    d.r = 1;
+    d.w = 1;
+    d.ats = 1;
+    d.domain = 80;
+    d.s2_root = s2_root;
+    d.s2_depth = 4;
+    d.pt_ptr = table_ptr;
+    write_dte(1, d);
+    write_dte(2, d);
+  end
+
+  index = 0;
+  old_count = 0;
+  for (int stage = 1; stage <= 2; stage++)
+    for (int offset = -50; offset <= 22; offset += 3) begin
+      bit [51:0] bottom;
+      bit [63:0] va;
+      bit [63:0] gpa;
+      bit [51:0] watched;
+      bit [51:0] first_pa;
+      longint issued;
+      longint data_due;
+      int ar;
+      int serial;
+      bit [127:0] commands[$];
+      bottom = guest_table(s2_root, 1, 1, 1);
+      index++;
+      guest_write(s2_root, middle, index, make_pte(1, 1, 1, 1, bottom));
+      va = 64'(index) * 64'h20_0000 + 64'h5000;
+      gpa = 64'(index) << 39;
+      for (int k = 0; k < 2; k++) begin
+        guest_write(s2_root, bottom, 5 + k, make_pte(1, 1, 1, 0, gpa[51:0] + 52'(k * 4096)));
+        map4k(s2_root, 4, gpa + 64'(k) * 64'h1000, random_pa());
+      end
+      watched = (stage == 1) ? entry_spa(1'b1, s2_root, 4, bottom, 5) : leaf_entry(s2_root, 4, gpa);
+
+      mem_latency_min = 150;
+      mem_latency_max = 150;
+      serial = next_serial();
+      issued = cycle;
+      read_page(1, 0, 0, va);
+      ar = -1;
+      while (ar < 0) begin
+        @(posedge clk);
+        for (int i = mem_log.size() - 1; i >= 0 && mem_log[i].cycle >= issued; i--)
+        if (!mem_log[i].write && mem_log[i].id < 8 && mem_log[i].addr[51:4] == watched[51:4])
+          ar = i;
+        if (cycle - issued > 20000) $fatal(1, "no read of %h for %h", watched, va);
+      end
+      data_due = mem_log[ar].cycle + 150;
+      mem_latency_min = 3;
+      mem_latency_max = 3;
+      while (cycle < data_due + offset) @(posedge clk);
+
+      // stage 1 moves the page to another guest page, stage 2 to another host page
+      begin_change();
+      if (stage == 1) begin
+        bit [63:0] moved;
+        moved = gpa + 64'h10_0000;
+        map4k(s2_root, 4, moved, random_pa());
+        guest_write(s2_root, bottom, 5, make_pte(1, 1, 1, 0, moved[51:0]));
+        commands.push_back(cmd_inv_pages(80, 0, 0, 0, 0, va, 12));
+      end else begin
+        write64(watched, make_pte(1, 1, 1, 0, random_pa()));
+        commands.push_back(cmd_inv_pages(80, 1, 0, 0, 0, gpa, 12));
+      end
+      end_change();
+      cmd_then_wait(commands);
+      if (offset > 0) read_page(2, 0, 0, va + 64'h100);
+      wait_completions();
+      wait_idle();
+      if (records[serial].stale_gen >= 0) old_count++;
+
+      read_page(1, 0, 0, va);
+      read_page(2, 0, 0, va + 64'h1000);
+      wait_idle();
+      mem_latency_min = 50;
+      mem_latency_max = 300;
+    end
+  $display("FIGURE invalidate_during_nested_walk old %0d of %0d", old_count, index);
+  finish_test();
+endtask
+
 task automatic run_test(string name);
   case (name)
     "nested_random_tables": test_nested_random_tables();
@@ -1907,6 +2012,7 @@ task automatic run_test(string name);
     "invalidate_pages_scope": test_invalidate_pages_scope();
     "invalidate_device_entry": test_invalidate_device_entry();
     "fence_release_race": test_fence_release_race();
+    "invalidate_during_nested_walk": test_invalidate_during_nested_walk();
     "invalidate_during_fetch": test_invalidate_during_fetch();
     "nested_table_rules": test_nested_table_rules();
     "containment_joined_walk": test_containment_joined_walk();
