@@ -7,8 +7,31 @@ task automatic wait_atsi(int count, int limit = 100000);
     @(posedge clk);
     waited++;
   end
-  if (atsi_seen.size() < count)
-    fail($sformatf("%0d ats invalidations presented, %0d expected", atsi_seen.size(), count));
+  if (atsi_seen.size() < count) begin
+    bit [31:0] head;
+    bit [31:0] tail;
+    bit [31:0] status;
+    bit [31:0] done;
+    reg_value(`SK_REG_CMD_HEAD, head);
+    reg_value(`SK_REG_CMD_TAIL, tail);
+    reg_value(`SK_REG_STATUS, status);
+    reg_value(`SK_REG_CW_STATUS, done);
+    foreach (atsi_seen[i])
+      $display("ats invalidation %0d: cycle %0d itag %0d addr %h", i, atsi_seen[i].cycle,
+               atsi_seen[i].itag, atsi_seen[i].addr);
+    foreach (atsc_seen[i])
+      $display("ats completion %0d: cycle %0d itag %0d", i, atsc_seen[i].cycle, atsc_seen[i].itag);
+    fail($sformatf(
+         "%0d ats invalidations presented, %0d expected (CMD_HEAD %h CMD_TAIL %h STATUS %h CW_STATUS %0d m_atsi_valid %b)",
+         atsi_seen.size(),
+         count,
+         head,
+         tail,
+         status,
+         done,
+         m_atsi_valid
+         ));
+  end
 endtask
 
 // the tag of the next request accepted, waiting for it
