@@ -1,12 +1,14 @@
 #!/usr/bin/env python3
 """Apply each mutant of the table to a copy of the tree and run its test.
 
-Usage: run.py [UNIT ...]. Without units every row runs. These are deliberate
+Usage: run.py [UNIT ...] [ID ...] [test=KIND:NAME]. Without units or ids every
+row runs; test= runs the selected rows against another test instead. These are deliberate
 test bugs: each is applied to a copy in the build folder, never to rtl/.
 A build error or a wall-clock time-out is recorded as such and is no kill.
 """
 import concurrent.futures
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -62,7 +64,8 @@ def run(row):
     except subprocess.TimeoutExpired:
         return row, "time-out"
     text = open(log).read()
-    if rc == 0 and f"TEST PASSED {name}" in text:
+    counted = re.search(r"^([1-9][0-9]*) passed, 0 failed$", text, re.M)
+    if rc == 0 and (f"TEST PASSED {name}" in text or counted is not None):
         return row, "survived"
     if any(mark in text for mark in ["TEST FAILED", "ERROR:", "FATAL:", "watchdog", "Assertion", "assertion"]):
         return row, "killed"
@@ -70,11 +73,17 @@ def run(row):
 
 
 def main():
-    units = sys.argv[1:]
+    args = sys.argv[1:]
+    only = [a for a in args if a.isdigit()]
+    override = [a.split("=", 1)[1] for a in args if a.startswith("test=")]
+    units = [a for a in args if not a.isdigit() and not a.startswith("test=")]
     waived = set()
     if os.path.exists(WAIVED):
         waived = {l.split("\t")[0] for l in open(WAIVED) if l.strip() and not l.startswith("id\t")}
-    selected = list(rows(units))
+    selected = [r for r in rows(units) if not only or r["id"] in only]
+    for row in selected:
+        if override:
+            row["test"] = override[0]
     if not selected:
         print("no mutants selected")
         return 1
