@@ -1592,9 +1592,11 @@ Register fields
      - data
      - MSI data.
 
-A register write takes effect at the end of its access phase. The units see
-the new value up to four cycles later, so a request or command within four
-cycles of a register write may see either value. A request in flight when
+A register write takes effect at the end of its access phase. A register
+read sees every earlier write, including what a write-one-to-clear or a
+clearing write did to the status it reads. The units see the new value up to
+four cycles later, so a request or command within four cycles of a register
+write may see either value. A request in flight when
 ``CTRL.TE`` is cleared is either answered normally or aborted without an
 event, and one accepted at least four cycles after the write is aborted.
 Clearing TE does not clear any cache. A change
@@ -1725,7 +1727,9 @@ Reset
 ``rst_n`` resets the whole block, which is one clock and one reset domain. It
 is sampled at the rising edge of ``clk``. While it is low, and in the first
 cycle in which it is high, every valid and ready output is low, ``irq`` is
-low, and no port accepts a transfer. Every register returns to its reset
+low, and no port accepts a transfer. This includes the cycle in which
+``rst_n`` falls, before any edge has sampled it, because the handshake outputs
+are gated with ``rst_n`` itself. Every register returns to its reset
 value, both rings and translation are disabled, every cache, slot, walk,
 count, containment bit, queued event and outstanding ATS invalidation is
 cleared, and ``IRQ_STATUS`` is 0.
@@ -1739,8 +1743,8 @@ cleared, and ``IRQ_STATUS`` is 0.
    * - ``s_req``
      - Requests accepted before the reset get no response. A request held
        valid across the reset is accepted after it.
-     - ``s_req_ready`` rises once the containment bits have been cleared,
-       no more than 1,100 cycles after ``rst_n`` rises.
+     - ``s_req_ready`` rises in the second cycle. Containment bits are
+       cleared in the background, and no RID counts as contained meanwhile.
    * - ``m_rsp``
      - A presented response is withdrawn.
      - No response until a new request.
