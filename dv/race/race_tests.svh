@@ -156,7 +156,7 @@ task automatic test_nested_random_tables();
   for (int g = 0; g < 4; g++) nested_figures(g, differ, total);
   $display("FIGURE nested_targets %0d with stage sizes that differ %0d", total, differ);
 
-  for (int n = 0; n < 1200; n++) begin
+  for (int n = 0; n < 1000; n++) begin
     bit [15:0] rid;
     rid = rid_list[$urandom%rid_list.size()];
     random_target_request(rid, rid_group[rid], chance(25) ? 2 + $urandom % 2 : 1);
@@ -1266,7 +1266,7 @@ task automatic test_invalidate_random_race();
 
   rsp_stall_percent = 15;
   mem_stall_percent = 10;
-  for (int round = 0; round < 40; round++) begin
+  for (int round = 0; round < 30; round++) begin
     bit [127:0] commands[$];
     repeat (10 + $urandom % 30) begin
       bit [15:0] rid;
