@@ -17,10 +17,15 @@ task automatic wait_atsi(int count, int limit = 100000);
     reg_value(`SK_REG_STATUS, status);
     reg_value(`SK_REG_CW_STATUS, done);
     foreach (atsi_seen[i])
-      $display("ats invalidation %0d: cycle %0d itag %0d addr %h", i, atsi_seen[i].cycle,
-               atsi_seen[i].itag, atsi_seen[i].addr);
+    $display(
+        "ats invalidation %0d: cycle %0d itag %0d addr %h",
+        i,
+        atsi_seen[i].cycle,
+        atsi_seen[i].itag,
+        atsi_seen[i].addr
+    );
     foreach (atsc_seen[i])
-      $display("ats completion %0d: cycle %0d itag %0d", i, atsc_seen[i].cycle, atsc_seen[i].itag);
+    $display("ats completion %0d: cycle %0d itag %0d", i, atsc_seen[i].cycle, atsc_seen[i].itag);
     fail($sformatf(
          "%0d ats invalidations presented, %0d expected (CMD_HEAD %h CMD_TAIL %h STATUS %h CW_STATUS %0d m_atsi_valid %b)",
          atsi_seen.size(),

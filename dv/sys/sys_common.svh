@@ -9,35 +9,9 @@ task automatic sys_start(int dt_entries, int cmd_log = 8, int evt_log = 8);
   start_block(dt_entries, cmd_log, evt_log);
 endtask
 
-// An APB transfer with its own strobes, on the same port as the base driver. It
-// drives on the falling edge and samples just before the completing rising edge,
-// so a call made in the cycle of a rising edge never races that edge.
 task automatic apb_access(bit write, bit [11:0] address, bit [31:0] data_in, bit [3:0] strobe,
                           output bit [31:0] data_out, output bit error);
-  int waited;
-  bit ready;
-  @(negedge clk);
-  own_psel = 1'b1;
-  own_penable = 1'b0;
-  own_pwrite = write;
-  own_paddr = address;
-  own_pwdata = data_in;
-  own_pstrb = write ? strobe : 4'h0;
-  @(negedge clk);
-  own_penable = 1'b1;
-  waited = 0;
-  do begin
-    #1;
-    ready = pready;
-    data_out = prdata;
-    error = pslverr;
-    @(posedge clk);
-    waited++;
-    if (waited > 64) $fatal(1, "apb: no pready at %h", address);
-    if (!ready) @(negedge clk);
-  end while (!ready);
-  own_psel <= 1'b0;
-  own_penable <= 1'b0;
+  apb.transfer_strobed(write, address, data_in, strobe, data_out, error);
 endtask
 
 task automatic reg_value(bit [11:0] address, output bit [31:0] data);

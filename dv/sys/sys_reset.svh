@@ -96,18 +96,18 @@ task automatic test_reset_mid_traffic();
 
     // an apb access abandoned by the reset
     if (round == 3) begin
-      own_psel <= 1'b1;
-      own_penable <= 1'b0;
-      own_pwrite <= 1'b1;
-      own_paddr <= `SK_REG_MSI_DATA;
-      own_pwdata <= 32'h1234_5678;
-      own_pstrb <= 4'hf;
+      apb.psel <= 1'b1;
+      apb.penable <= 1'b0;
+      apb.pwrite <= 1'b1;
+      apb.paddr <= `SK_REG_MSI_DATA;
+      apb.pwdata <= 32'h1234_5678;
+      apb.pstrb <= 4'hf;
       @(posedge clk);
     end
     translate_enable = 1'b0;
     rst_n <= 1'b0;
-    own_psel <= 1'b0;
-    own_penable <= 1'b0;
+    apb.psel <= 1'b0;
+    apb.penable <= 1'b0;
     wait_cycles(1 + $urandom % 8);
     rsp_stall_percent  = 0;
     atsi_stall_percent = 0;

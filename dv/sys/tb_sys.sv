@@ -73,20 +73,6 @@ module tb_sys;
   logic rvalid;
   logic rready;
 
-  // the base driver and the strobed driver share the register port
-  logic base_psel;
-  logic base_penable;
-  logic base_pwrite;
-  logic [`SK_APB_ADDR_W-1:0] base_paddr;
-  logic [`SK_APB_DATA_W-1:0] base_pwdata;
-  logic [3:0] base_pstrb;
-  logic [2:0] base_pprot;
-  logic own_psel;
-  logic own_penable;
-  logic own_pwrite;
-  logic [`SK_APB_ADDR_W-1:0] own_paddr;
-  logic [`SK_APB_DATA_W-1:0] own_pwdata;
-  logic [3:0] own_pstrb;
   logic psel;
   logic penable;
   logic pwrite;
@@ -117,22 +103,8 @@ module tb_sys;
   assign s_atsc_rid = own_atsc_valid ? own_atsc_rid : rc_atsc_rid;
   assign s_atsc_itag = own_atsc_valid ? own_atsc_itag : rc_atsc_itag;
 
-  assign psel = base_psel | own_psel;
-  assign penable = own_psel ? own_penable : base_penable;
-  assign pwrite = own_psel ? own_pwrite : base_pwrite;
-  assign paddr = own_psel ? own_paddr : base_paddr;
-  assign pwdata = own_psel ? own_pwdata : base_pwdata;
-  assign pstrb = own_psel ? own_pstrb : base_pstrb;
-  assign pprot = own_psel ? 3'b010 : base_pprot;
-
   initial begin
     clk = 1'b0;
-    own_psel = 1'b0;
-    own_penable = 1'b0;
-    own_pwrite = 1'b0;
-    own_paddr = '0;
-    own_pwdata = '0;
-    own_pstrb = '0;
     own_rel_valid = 1'b0;
     own_rel_tag = '0;
     own_atsc_valid = 1'b0;
@@ -291,15 +263,15 @@ module tb_sys;
       .rready(rready)
   );
 
-  sk_tb_apb apb (
+  sk_sys_apb apb (
       .clk(clk),
-      .psel(base_psel),
-      .penable(base_penable),
-      .pwrite(base_pwrite),
-      .paddr(base_paddr),
-      .pwdata(base_pwdata),
-      .pstrb(base_pstrb),
-      .pprot(base_pprot),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
       .pready(pready),
       .prdata(prdata),
       .pslverr(pslverr)
