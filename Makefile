@@ -11,7 +11,7 @@ include tools/tools.mk
 # dv/SUITE/tests.txt, where a third word "known" marks a listed known issue
 # that is reported but does not fail the target
 
-.PHONY: all ci tools-check lint test sim-unit sim-suite elab model synth pnr clean
+.PHONY: all ci tools-check lint test sim-unit sim-suite elab model synth pnr clean coverage formal
 
 all: lint test elab
 
@@ -51,6 +51,23 @@ synth:
 
 model:
 	$(MAKE) -C model
+
+coverage:
+	python3 dv/cov/coverage.py --build $(BUILD)/cov
+
+# proofs are by k-induction unless the file name gives a bounded depth, and
+# each property runs again as concurrent SVA
+formal:
+	@mkdir -p $(BUILD)/formal
+	@rc=0; for proof in sk_fifo sk_rr_arb sk_cmd_ats_bmc10; do \
+	  timeout 1200 sby -f --prefix $(BUILD)/formal/$$proof dv/formal/$$proof.sby \
+	    > $(BUILD)/formal/$$proof.log 2>&1 || rc=1; \
+	  grep -h "DONE" $(BUILD)/formal/$$proof.log; \
+	done; \
+	for sim in lib_formal cmd_ats_formal; do \
+	  ( $(call sim_run,dv/formal/tb_$$sim.f,tb_$$sim,1,) ) > $(BUILD)/formal/$$sim.log 2>&1 || rc=1; \
+	  echo "$$sim: `grep -c "TEST PASSED" $(BUILD)/formal/$$sim.log` passed"; \
+	done; exit $$rc
 
 clean:
 	rm -rf $(BUILD)
