@@ -31,3 +31,5 @@ synth_run = gatesyn tools/synth.tcl -top $(2) -f $(1) -sdc $(3) -out $(5) \
   $(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),-lib $(lib)) \
   $(foreach cell,$(SYNTH_DONT_USE),-dont_use '$(cell)') > $(5)/synth.log 2>&1; \
   rc=$$?; grep -E '^(ERROR|Warning)|FLOW-04[0-6]' $(5)/synth.log; exit $$rc
+
+include tools/pnr.mk
