@@ -1,0 +1,3 @@
++incdir+rtl
+-f dv/gate/gate.f
+dv/gate/tb_xstart.sv
