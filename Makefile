@@ -49,6 +49,15 @@ synth:
 	  --endpoints $(BUILD)/synth/endpoints.rpt --paths $(BUILD)/synth/paths.rpt \
 	  --macros $(BUILD)/synth/macros.rpt
 
+# units one at a time, smallest first, then the whole block's netlist in the
+# simulator, and the report gives the verdict
+pnr: UNITS ?= sk_csr sk_evt sk_cmd sk_ptw sk_ctx sk_tlb sk_req
+pnr:
+	@mkdir -p $(BUILD)/pnr
+	$(foreach unit,$(UNITS),$(call pnr_unit,$(unit),$(BUILD)/pnr/$(unit));)
+	$(call pnr_gate,$(BUILD)/pnr/$(TOP))
+	python3 syn/pnr_report.py --build $(BUILD)/pnr --block $(TOP) $(UNITS)
+
 model:
 	$(MAKE) -C model
 
