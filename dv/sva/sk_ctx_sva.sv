@@ -125,13 +125,16 @@ module sk_ctx_fetch_sva (
     input logic                  rst_n,
     input logic [ `SK_CBUFS-1:0] busy_reg,
     input logic [ `SK_CBUFS-1:0] kind_pasid_reg,
+    input logic [ `SK_CBUFS-1:0] issued_reg,
     input logic [ `SK_CBUFS-1:0] done_reg,
+    input logic [ `SK_CBUFS-1:0] stale_reg,
     input logic [ `SK_CBUFS-1:0] cm_match,
     input logic [ `SK_CBUFS-1:0] pm_match,
     input logic                  cm_alloc,
     input logic                  pm_alloc,
     input logic [ `SK_CBUFS-1:0] pm_free,
     input logic [ `SK_CBUFS-1:0] fill_reg,
+    input logic [ `SK_CBUFS-1:0] pfill_reg,
     input logic                  cd_valid,
     input logic [`SK_CBUF_W-1:0] cd_buf,
     input logic                  crel_valid,
@@ -139,6 +142,11 @@ module sk_ctx_fetch_sva (
     input logic [  `SK_CBUF_W:0] free_count,
     input logic [  `SK_CBUF_W:0] inflight
 );
+
+  // buffers leave reset idle and clean
+  a_reset_clean :
+  assert property (@(posedge clk) $past(!rst_n) && rst_n |->
+      (busy_reg | issued_reg | done_reg | stale_reg | fill_reg | pfill_reg) == '0);
 
   // buffer accounting
   a_pasid_room :
@@ -210,13 +218,16 @@ bind sk_ctx_fetch sk_ctx_fetch_sva u_fetch_sva (
     .rst_n         (rst_n),
     .busy_reg      (busy_reg),
     .kind_pasid_reg(kind_pasid_reg),
+    .issued_reg    (issued_reg),
     .done_reg      (done_reg),
+    .stale_reg     (stale_reg),
     .cm_match      (cm_match),
     .pm_match      (pm_match),
     .cm_alloc      (cm_alloc),
     .pm_alloc      (pm_alloc),
     .pm_free       (pm_free),
     .fill_reg      (fill_reg),
+    .pfill_reg     (pfill_reg),
     .cd_valid      (cd_valid),
     .cd_buf        (cd_buf),
     .crel_valid    (crel_valid),

@@ -23,6 +23,8 @@ module sk_req_sva (
     input wire [ `SK_RID_W-1:0] p1_rid,
     input wire [  `SK_VA_W-1:0] p1_addr,
     input wire                  p1_cbuf_valid,
+    input wire                  p1_new,
+    input wire                  avail_busy,
     input wire                  mnt_valid,
 
     input wire                      cm_valid,
@@ -84,6 +86,17 @@ module sk_req_sva (
   ) && $stable(
       m_rsp_write_ok
   ));
+
+  // the first cycle out of reset starts from an empty entry stage
+  a_reset_first :
+  assert property (@(posedge clk) disable iff (1'b0) $past(!rst_n) && rst_n |->
+                   !s_req_ready && p1_op == `SK_OP_NONE && !p1_new && !p1_cbuf_valid && !avail_busy);
+
+  // only a request from the port is new, only a replay brings a buffer
+  a_new_lookup :
+  assert property (p1_new |-> p1_op == `SK_OP_LOOKUP);
+  a_cbuf_replay :
+  assert property (p1_cbuf_valid |-> p1_op == `SK_OP_LOOKUP && !p1_new);
 
   // ready promises a slot and the next entry cycle
   a_ready_slot :
