@@ -69,6 +69,7 @@ module tb_cmd;
   logic rst_n = 1'b0;
   longint cycle = 0;
   int errors = 0;
+  localparam int ErrorLimit = 10;
   int checks = 0;
 
   always #1.25 clk = ~clk;
@@ -286,6 +287,7 @@ module tb_cmd;
   task automatic fail(input string msg);
     errors++;
     $error("t=%0t cycle %0d: %s", $time, cycle, msg);
+    if (errors >= ErrorLimit) $fatal(1, "tb_cmd: stopped after %0d errors", errors);
   endtask
 
   task automatic expect_eq(input string what, input logic [127:0] got, input logic [127:0] want);

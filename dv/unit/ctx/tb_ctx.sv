@@ -13,6 +13,7 @@ module tb_ctx;
   logic rst_n = 1'b0;
   int   cyc = 0;
   int   errors = 0;
+  localparam int ERROR_LIMIT = 10;
 
   always #1 clk = ~clk;
 
@@ -207,6 +208,7 @@ module tb_ctx;
   function automatic void fail(input string msg);
     errors++;
     $error("cycle %0d: %s", cyc, msg);
+    if (errors >= ERROR_LIMIT) $fatal(1, "tb_ctx: stopped after %0d errors", errors);
   endfunction
 
   // entry encodings and their expected decode

@@ -65,6 +65,7 @@ module tb_evt;
   logic rst_n = 1'b0;
   longint cycle = 0;
   int errors = 0;
+  localparam int ErrorLimit = 10;
   int checks = 0;
 
   always #1.25 clk = ~clk;
@@ -218,6 +219,7 @@ module tb_evt;
   task automatic fail(input string msg);
     errors++;
     $error("t=%0t cycle %0d: %s", $time, cycle, msg);
+    if (errors >= ErrorLimit) $fatal(1, "tb_evt: stopped after %0d errors", errors);
   endtask
 
   function automatic bit chance(input int percent);

@@ -71,8 +71,13 @@ module tb_lib;
   logic [WIDTH-1:0] queue[$];
   logic [31:0] ram_model[64];
   int errors = 0;
+  localparam int ERROR_LIMIT = 10;
   int pushed = 0;
   int popped = 0;
+
+  always @(posedge clk) begin
+    if (errors >= ERROR_LIMIT) $fatal(1, "tb_lib: stopped after %0d errors", errors);
+  end
 
   // fifo checks against a queue model
   always @(posedge clk) begin

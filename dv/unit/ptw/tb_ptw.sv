@@ -309,6 +309,7 @@ module tb_ptw;
   longint   cycle = 0;
   longint   age_count = 0;
   int       errors = 0;
+  localparam int ERROR_LIMIT = 10;
   int       checks = 0;
   int       issue_gap_pct = 0;
   int       release_pct = 0;
@@ -335,6 +336,7 @@ module tb_ptw;
   function automatic void fail(string msg);
     errors++;
     $error("%0d: %s", cycle, msg);
+    if (errors >= ERROR_LIMIT) $fatal(1, "tb_ptw: stopped after %0d errors", errors);
   endfunction
 
   function automatic bit same_result(result_t a, result_t b);
@@ -1082,6 +1084,38 @@ module tb_ptw;
     u_mem.lat_max = 30;
   endtask
 
+  // the waiting count must survive reservations and idle cycles after a start, so a rid
+  // with all its misses queued before the first fault returns is contained at the threshold
+  task automatic phase_contain_waiting();
+    int faulty;
+    int twin;
+    int seen;
+    $display("phase: containment of a rid with many waiting misses");
+    faulty = 16'h8372;
+    twin = 16'h0372;
+    add_domain(175, 3);
+    add_rid(faulty, 175, `SK_MODE_S2);
+    add_rid(twin, 175, `SK_MODE_S2);
+    cfg_contain_thresh <= 8'd6;
+    u_mem.lat_min = 600;
+    u_mem.lat_max = 700;
+    issue_gap_pct = 90;
+    for (int n = 0; n < 40; n++) push_req(faulty, 0, {25'h0, 9'(n + 100), 18'h0});
+    wait_idle(100000, "waiting misses");
+    issue_gap_pct = 0;
+    if (!contained_now.exists(faulty)) fail("rid with 40 waiting misses was not contained");
+
+    // the same bit in the other bank stays clear
+    u_mem.lat_min = 2;
+    u_mem.lat_max = 30;
+    seen = stat_kind[`SK_WACK_CONTAINED];
+    for (int n = 0; n < 3; n++) push_req(twin, 0, {25'h0, 9'(n + 200), 18'h0});
+    wait_idle(20000, "other bank");
+    if (stat_kind[`SK_WACK_CONTAINED] != seen) fail("containment reached the other bank");
+    invalidate(`SK_INV_DEVICE, faulty, 3);
+    cfg_contain_thresh <= 8'd0;
+  endtask
+
   // random traffic with invalidations, read errors, releases and stale requests
   task automatic phase_random(int count);
     int rids[$];
@@ -1306,6 +1340,7 @@ module tb_ptw;
     phase_shared_error();
     phase_deepest();
     phase_contain();
+    phase_contain_waiting();
     phase_random(600);
     phase_change();
     phase_stale_fill();
@@ -1323,6 +1358,11 @@ module tb_ptw;
     if (errors == 0) $display("%0d passed, 0 failed", checks);
     else $display("%0d passed, %0d failed", checks - errors, errors);
     $finish;
+  end
+
+  initial begin
+    #1ms;
+    $fatal(1, "tb_ptw: timeout");
   end
 
 endmodule

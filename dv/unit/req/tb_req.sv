@@ -382,6 +382,7 @@ module tb_req;
   longint seq = 0;
   int fences_accepted = 0;
   int errors = 0;
+  localparam int ERROR_LIMIT = 10;
   int accepted = 0;
   int responded = 0;
   int outstanding = 0;
@@ -422,6 +423,7 @@ module tb_req;
   function automatic void fail(input string msg);
     errors++;
     $error("%0d: %s", now, msg);
+    if (errors >= ERROR_LIMIT) $fatal(1, "tb_req: stopped after %0d errors", errors);
   endfunction
 
   function automatic logic [`SK_VA_W-1:0] pick_addr(input int rid);
