@@ -199,6 +199,7 @@ module tb_tlb;
   // counters
   int now;
   int errors;
+  localparam int ERROR_LIMIT = 10;
   int checked_t3;
   int checked_t5;
   int hits_t3;
@@ -215,7 +216,8 @@ module tb_tlb;
 
   task automatic fail(input string message);
     errors++;
-    if (errors <= 20) $error("cycle %0d: %s", now, message);
+    $error("cycle %0d: %s", now, message);
+    if (errors >= ERROR_LIMIT) $fatal(1, "tb_tlb: stopped after %0d errors", errors);
   endtask
 
   function automatic bit [`SK_VPN_W-1:0] random_vpn();
@@ -1241,6 +1243,11 @@ module tb_tlb;
     $display("%0d passed, %0d failed", tests_passed, 7 - tests_passed);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $finish;
+  end
+
+  initial begin
+    #1ms;
+    $fatal(1, "tb_tlb: timeout");
   end
 
 endmodule
