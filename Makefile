@@ -11,7 +11,7 @@ include tools/tools.mk
 # dv/SUITE/tests.txt, where a third word "known" marks a listed known issue
 # that is reported but does not fail the target
 
-.PHONY: all ci tools-check lint test sim-unit sim-suite elab model synth pnr clean coverage formal
+.PHONY: all ci tools-check lint test sim-unit sim-suite elab model synth pnr clean coverage formal mutants
 
 all: lint test elab
 
@@ -26,6 +26,9 @@ lint:
 
 test:
 	python3 dv/run_tests.py
+
+mutants:
+	python3 dv/mutants/run.py
 
 sim-unit:
 	@mkdir -p $(BUILD)/unit/$(NAME)

@@ -4,7 +4,8 @@
 Usage: run.py [UNIT ...] [ID ...] [test=KIND:NAME]. Without units or ids every
 row runs; test= runs the selected rows against another test instead. These are deliberate
 test bugs: each is applied to a copy in the build folder, never to rtl/.
-A build error or a wall-clock time-out is recorded as such and is no kill.
+A build error or a wall-clock time-out is recorded as such and is no kill. A
+survivor with an equivalence proof in equiv/ counts only if the proof passes.
 """
 import concurrent.futures
 import os
@@ -16,6 +17,7 @@ import sys
 TABLE = "dv/mutants/table.tsv"
 BUILD = os.path.abspath(os.environ.get("BUILD", "build"))
 WAIVED = "dv/mutants/waived.tsv"
+EQUIV = "dv/mutants/equiv"
 TIMEOUT = 600
 
 
@@ -66,6 +68,14 @@ def run(row):
     text = open(log).read()
     counted = re.search(r"^([1-9][0-9]*) passed, 0 failed$", text, re.M)
     if rc == 0 and (f"TEST PASSED {name}" in text or counted is not None):
+        if os.path.exists(os.path.join(EQUIV, f"mutant{row['id']}.eqy")):
+            try:
+                with open(os.path.join(work, "proof.log"), "w") as out:
+                    rc = subprocess.call([sys.executable, os.path.join(EQUIV, "prove.py"), row["id"]],
+                                         stdout=out, stderr=subprocess.STDOUT, timeout=TIMEOUT)
+            except subprocess.TimeoutExpired:
+                rc = 1
+            return row, "proved equivalent" if rc == 0 else "survived"
         return row, "survived"
     if any(mark in text for mark in ["TEST FAILED", "ERROR:", "FATAL:", "watchdog", "Assertion", "assertion"]):
         return row, "killed"
@@ -95,7 +105,7 @@ def main():
             note = ""
             if result == "survived" and row["id"] in waived:
                 note = " (waived)"
-            elif result != "killed":
+            elif result not in ["killed", "proved equivalent"]:
                 bad += 1
             print(f"mutant {row['id']:>3} {row['unit']:4} {row['file']}:{row['line']} {result}{note}")
     print("mutants: " + ", ".join(f"{n} {k}" for k, n in sorted(counts.items())))
