@@ -100,13 +100,20 @@ before it. Cycle 0 is the request handshake.
 
 The micro-TLB compare is split so that its address part runs in cycle 1 beside
 the device-cache lookup, and only the domain and tag-kind compare waits for
-the device entry. The IOTLB set index is the virtual page number XORed with
-the low bits of the domain, sent to the RAMs in cycle 2 once the domain is
-known, so guests that use the same I/O virtual addresses fall in different
-sets. Scan steps use the same hash. The access check combines the entry's R
-and W with the device entry's R and W and the request's direction. Device
-permission never enters a TLB entry, so requesters of one domain with
-different permissions share entries safely.
+the device entry. A lookup whose hit entry is written or cleared while the
+lookup is in cycle 1 or 2 loses the hit and goes on to the IOTLB, because its
+data select in cycle 3 would read the new contents under the old tag. The
+IOTLB set index is the low eight bits of the virtual page number XORed with
+the low eight bits of the domain in reverse order, sent to the RAMs in cycle 2
+once the domain is known. Guests that use the same I/O virtual addresses then
+fall in different sets, and because small domain numbers land in the high set
+bits, the neighbouring pages of one guest do not collide with those of the
+next domain. With the plain low bits, 64 domains of eight pages each at one
+address shared 64 sets and missed on nearly every request. Scan steps use the
+same hash. The access check combines the entry's R and W with the device
+entry's R and W and the request's direction. Device permission never enters a
+TLB entry, so requesters of one domain with different permissions share
+entries safely.
 
 Slots and ordering
 ------------------
@@ -172,7 +179,7 @@ A lookup in a translating mode that misses both TLBs sends a walk request to
      - A walker that is open, not stale and working on the same domain,
        PASID and 4 KiB page takes the slot.
    * - RESULT
-     - A walker that has delivered but still keeps its key answers at once.
+     - A walker that has closed and still keeps its key answers at once.
    * - WAIT
      - No walker can be given, and the slot waits.
    * - CONTAINED
@@ -180,15 +187,23 @@ A lookup in a translating mode that misses both TLBs sends a walk request to
 
 When a walker frees while slots wait, it is reserved for the oldest waiting
 slot in the cycle it frees, and that slot replays through the pipeline with
-the reservation. A new miss can therefore never take a walker that an older
-one waits for. The replay re-reads the device entry, so an invalidation that
-completed while the slot waited is seen. One RID holds at most four walkers
-while misses of other RIDs wait.
+the reservation. A miss is answered WAIT rather than START while any slot
+waits for a walker or has a WAIT answer on its way, so a walker that frees in
+the cycle of a WAIT answer is reserved for that slot a cycle later instead of
+going to the next miss. A new miss can therefore never take a walker that an
+older one waits for. The replay re-reads the device entry, so an invalidation
+that completed while the slot waited is seen. One RID holds at most four
+walkers while misses of other RIDs wait.
 
 A walker closes to joins one cycle before it delivers, so a join cannot land
-after the delivery list was taken. After delivery it keeps its key and result
-until its IOTLB fill has passed the IOTLB read stage, and a miss for the same
-page in that gap takes the result (RESULT) instead of starting a second walk.
+after the delivery list was taken. Its result is known from the closing cycle
+on, and from then until its IOTLB fill has passed cycle 4 a miss for the same
+page takes the result (RESULT) instead of starting a second walk. The walker
+keeps its key and result at least to the end of the cycle in which its fill is
+in cycle 4, because a lookup that entered one cycle ahead of the fill read the
+IOTLB before the fill wrote it and makes its walk request in that cycle. A
+stale walker gives no result. It frees after delivery, as does a walker whose
+walk ended in a fault.
 
 The eight walker contexts share one step engine that performs one step a
 cycle, a walk-cache probe, a read issue or an entry decode. Each walker has
@@ -634,8 +649,8 @@ Walk channels
        ``fl_vpn`` is the 4 KiB page of the walked request.
    * - ``fp_valid``, ``fp_walker``
      - ``sk_tlb`` to ``sk_ptw``
-     - Pulse when the fill has passed the IOTLB read stage or was dropped.
-       The walker keeps its key and result for joins until then.
+     - Pulse when the fill has passed cycle 4 of the pipeline or was dropped.
+       The walker keeps its key and result for RESULT answers until then.
    * - ``pc_req_*``, ``pc_rsp_*``
      - ``sk_ptw`` to ``sk_ctx`` and back
      - PASID context request (valid, ready) and response (pulse) for a

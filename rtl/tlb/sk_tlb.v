@@ -182,14 +182,18 @@ module sk_tlb (
   end
 
   // cycle 1
+  `include "tlb/sk_tlb_hash.vh"
+
   wire [SPAN_W-1:0] hold_span = span_mask(hold_size_reg);
   wire [`SK_PPN_W-1:0] hold_frame = {
     hold_ppn_reg[`SK_PPN_W-1:SPAN_W],
     (hold_ppn_reg[SPAN_W-1:0] & hold_span) | (hold_vpn_reg[SPAN_W-1:0] & ~hold_span)
   };
   wire hold_large = hold_size_reg >= `SK_PAGE_2M;
-  wire [SET_W-1:0] hold_set_small = hold_vpn_reg[SET_W-1:0] ^ hold_domain_reg[SET_W-1:0];
-  wire [SET_W-1:0] hold_set_large = hold_vpn_reg[LARGE_SHIFT+:SET_W] ^ hold_domain_reg[SET_W-1:0];
+  wire [SET_W-1:0] hold_set_small = hold_vpn_reg[SET_W-1:0] ^ domain_spread(hold_domain_reg);
+  wire [SET_W-1:0] hold_set_large = hold_vpn_reg[LARGE_SHIFT+:SET_W] ^ domain_spread(
+      hold_domain_reg
+  );
   wire p1_lookup = p1_op == `SK_OP_LOOKUP;
   wire [`SK_PASID_W-1:0] p1_key_pasid = p1_pasid_valid ? p1_pasid : {`SK_PASID_W{1'b0}};
 
@@ -237,10 +241,12 @@ module sk_tlb (
   wire lookup_ok2 = lookup2 && c2_hit && (c2_status == `SK_ST_OK) && translating;
   wire [`SK_DOM_W-1:0] domain2 = lookup2 ? c2_domain : domain2_reg;
   wire [KIND_W-1:0] kind2 = lookup2 ? mode_kind : kind2_reg;
-  wire [SET_W-1:0] read_set_small = lookup2 ? (vpn2_reg[SET_W-1:0] ^ c2_domain[SET_W-1:0]) :
-      set_small2_reg;
-  wire [SET_W-1:0] read_set_large = lookup2 ?
-      (vpn2_reg[LARGE_SHIFT+:SET_W] ^ c2_domain[SET_W-1:0]) : set_large2_reg;
+  wire [SET_W-1:0] read_set_small = lookup2 ? (vpn2_reg[SET_W-1:0] ^ domain_spread(
+      c2_domain
+  )) : set_small2_reg;
+  wire [SET_W-1:0] read_set_large = lookup2 ? (vpn2_reg[LARGE_SHIFT+:SET_W] ^ domain_spread(
+      c2_domain
+  )) : set_large2_reg;
   wire read_enable = lookup2 || (op2_reg == `SK_OP_SCAN);
   wire write_enable = (op2_reg == `SK_OP_FILL) && !stale2_reg && !inv_valid;
 
@@ -392,6 +398,7 @@ module sk_tlb (
       .inv_valid      (inv_valid),
       .inv_type       (inv_type),
       .inv_domain     (inv_domain),
+      .inv_spread     (domain_spread(inv_domain)),
       .inv_pasid      (inv_pasid),
       .inv_all_pasid  (inv_all_pasid),
       .inv_stage2     (inv_stage2),

@@ -8,6 +8,7 @@ module sk_tlb_inv #(
     input  wire                   inv_valid,
     input  wire [  `SK_INV_W-1:0] inv_type,
     input  wire [  `SK_DOM_W-1:0] inv_domain,
+    input  wire [      SET_W-1:0] inv_spread,
     input  wire [`SK_PASID_W-1:0] inv_pasid,
     input  wire                   inv_all_pasid,
     input  wire                   inv_stage2,
@@ -47,6 +48,7 @@ module sk_tlb_inv #(
   reg [DRAIN_CYCLES-1:0] drain_reg;
 
   reg [`SK_DOM_W-1:0] domain_reg;
+  reg [SET_W-1:0] spread_reg;
   reg [`SK_PASID_W-1:0] pasid_reg;
   reg all_pasid_reg;
   reg stage2_reg;
@@ -85,15 +87,16 @@ module sk_tlb_inv #(
 
   assign scan_pending = state_reg == STATE_SCAN;
   assign scan_last = (step_reg & span_small_reg) == span_small_reg;
-  assign scan_set_small = (((vpn_reg[SET_W-1:0] ^ domain_reg[SET_W-1:0]) & ~span_small_reg)
+  assign scan_set_small = (((vpn_reg[SET_W-1:0] ^ spread_reg) & ~span_small_reg)
                            | (step_reg & span_small_reg));
-  assign scan_set_large = (((vpn_reg[LARGE_SHIFT+:SET_W] ^ domain_reg[SET_W-1:0])
+  assign scan_set_large = (((vpn_reg[LARGE_SHIFT+:SET_W] ^ spread_reg)
                             & ~span_large_reg) | (step_reg & span_large_reg));
 
   // stage-2 invalidations clear nested entries at any address, so they scan every set
   always @(posedge clk) begin
     if (start) begin
       domain_reg     <= inv_domain;
+      spread_reg     <= inv_spread;
       pasid_reg      <= inv_pasid;
       all_pasid_reg  <= inv_all_pasid;
       stage2_reg     <= inv_stage2;

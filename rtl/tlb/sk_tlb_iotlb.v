@@ -82,6 +82,8 @@ module sk_tlb_iotlb #(
   reg [SET_W-1:0] set_small3_reg, set_small4_reg;
   reg [SET_W-1:0] set_large3_reg, set_large4_reg;
 
+  `include "tlb/sk_tlb_hash.vh"
+
   // victim: first free way, else the set's turn
   wire [WAYS-1:0] row = fill_large ? valid_large_reg[fill_set] : valid_small_reg[fill_set];
   wire [WAY_W-1:0] turn = fill_large ? turn_large_reg[fill_set] : turn_small_reg[fill_set];
@@ -230,10 +232,12 @@ module sk_tlb_iotlb #(
       wire [TAG_VPN_W-1:0] large_tag_vpn = large_reg[VPN_LO+:TAG_VPN_W];
 
       // full vpn of each entry, with the set bits recovered through the domain hash
-      wire [`SK_VPN_W-1:0] small_vpn = {small_tag_vpn, set_small4_reg ^ small_domain[SET_W-1:0]};
+      wire [`SK_VPN_W-1:0] small_vpn = {
+        small_tag_vpn, set_small4_reg ^ domain_spread(small_domain)
+      };
       wire [`SK_VPN_W-1:0] large_vpn = {
         large_tag_vpn[TAG_VPN_W-(LARGE_SHIFT-SMALL_SHIFT)-1:0],
-        set_large4_reg ^ large_domain[SET_W-1:0],
+        set_large4_reg ^ domain_spread(large_domain),
         {LARGE_LOW_W{1'b0}}
       };
 

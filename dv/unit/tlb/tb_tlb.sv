@@ -252,8 +252,9 @@ module tb_tlb;
   endfunction
 
   function automatic int set_of(input fill_t f);
-    bit [7:0] small_set = f.vpn[7:0] ^ f.domain[7:0];
-    bit [7:0] large_set = f.vpn[16:9] ^ f.domain[7:0];
+    bit [7:0] spread = {<<{f.domain[7:0]}};
+    bit [7:0] small_set = f.vpn[7:0] ^ spread;
+    bit [7:0] large_set = f.vpn[16:9] ^ spread;
     if (f.size >= SPLIT_SIZE) return SETS + int'(large_set);
     return int'(small_set);
   endfunction
