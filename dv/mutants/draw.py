@@ -80,7 +80,7 @@ def main():
     drawn = shuf(keys, seed)
     control = [d for d in drawn if d.endswith(":control")][: count - count // 2]
     data = [d for d in drawn if d.endswith(":data")][: count // 2]
-    next_id = len(existing) + 1
+    next_id = max((int(row[0]) for row in existing), default=0) + 1
     with open(TABLE, "a") as out:
         if not existing:
             out.write("id\tunit\tfile\tline\tkind\ttest\told\tnew\n")
