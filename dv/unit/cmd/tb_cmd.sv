@@ -732,6 +732,9 @@ module tb_cmd;
           end
         end else begin
           observe(ActEvent, event_pack(ev_type, ev_reason, ev_addr), "event");
+          checks++;
+          if (ev_rid != '0 || ev_pasid_valid || ev_pasid != '0)
+            fail("halting event with a requester or PASID");
         end
         checks++;
         if (ev_write) fail("event with the write flag");
