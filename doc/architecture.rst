@@ -730,9 +730,200 @@ Event, memory and register channels
 Protocol models
 ---------------
 
-The invalidation protocol (walks, fills, stale marks, epochs and fences,
-completion waits, ATS invalidations, timeouts and ITag reuse) is to be
-model-checked with one message-level model, and the lookup pipeline with its
-fills, scan steps, stale marks, walker joins and stream links with a second,
-cycle-level model. Both are built at the smallest size at which requests
-collide. What they find and leave out is recorded here once they run.
+Two Murphi models check the ordering and invalidation protocols at the
+smallest sizes at which requests collide. ``make model`` translates each with
+Rumur, compiles it with ``-O2 -mcx16`` and runs it on two threads, outside CI.
+A model fails when it reports an error, leaves a cover point unhit or runs
+for more than five minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - states
+     - run time
+     - result
+   * - ``model/invalidation.m``
+     - 10,640,081 when it stops
+     - 220 s
+     - Fails with a deadlock in its final state (see below).
+   * - ``model/pipeline.m``
+     - 860,039
+     - 91 s
+     - No error, all 15 cover points hit.
+
+Run times are those that the verifier reports on two threads, without
+translation and compilation.
+
+Invalidation model
+~~~~~~~~~~~~~~~~~~
+
+The invalidation model works at the level of messages. It contains walks with
+one table read, delivery and fill, joins and waiting misses, the invalidation
+window with its stale marks, the 2-bit epoch with both counters per epoch,
+translation and DMA fences, completion waits with their store, releases,
+translated requests from the device's ATS cache, and ATS invalidations with
+round-robin ITags, completions, timeouts and quarantine. The device may
+complete an ATS invalidation, complete it late or never. Its sizes are three
+slots, two walkers, two pages of one domain, two ITags, four epochs and four
+requests, and software makes one table change followed by invalidate pages,
+invalidate IOTLB pages, a completion wait, a second invalidate IOTLB pages
+and a second completion wait. After a completion wait has finished, a
+response that uses the old mapping, a DMA to the old frame that is not
+released before the store, and a TLB entry holding the old mapping are
+errors. The epoch counters must stay within the number of slots.
+
+Writing it fixed the following:
+
+- A lookup is stale when it is accepted during a window or is in flight when
+  a window opens, and a stale lookup neither fills the micro-TLB nor starts a
+  walker that is not stale.
+- A miss that finds a walker of its page that has finished its read but not
+  yet filled takes the result at once.
+- After an ATS invalidation has timed out, translated requests served from
+  the device's cache are not held to the completion-wait check, because the
+  device did not confirm the invalidation.
+- A quarantined ITag is released by its late completion or, for a device
+  that never answers, after four more timeout periods.
+
+It leaves out cycle timing, stream order, invalidate device entry and context
+fetches, reset, page sizes and more than one table change.
+
+The model does not pass as committed. In the state where all four requests
+have been answered and software has finished, no rule is enabled, and the
+verifier reports the end of the scenario as a deadlock after 10,640,081
+states. With deadlock detection turned off, the search had covered 37.8
+million states without an error when it was stopped after 600 s, with more
+than a million states still queued, so the model must also be cut down
+before it can finish within five minutes.
+
+Pipeline model
+~~~~~~~~~~~~~~
+
+The pipeline model follows the lookup pipeline cycle by cycle as the stage
+table gives it. Each step of the model is one clock cycle, in which the
+environment chooses whether a request is presented and for which stream and
+page, whether ``m_rsp_ready`` is high, which walker's table read returns and
+whether an invalidation starts. Software may change the table between
+cycles. The model contains the entry arbiter with the registered
+``s_req_ready`` and the scan-step throttle, the micro-TLB and the IOTLB,
+fills and scan steps as pipeline operations, stale marks per stage and per
+walker, the walk request with the START, JOIN, RESULT and WAIT answers,
+reservation of a freed walker for the oldest waiting miss, the closing cycle
+and the hold of key and result after delivery, the fill holding register,
+stream links, parking, the oldest-first selector and a response queue that
+can be full.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - size
+   * - slots, streams
+     - 3, 2
+   * - domains, pages
+     - 1, 2
+   * - micro-TLB, IOTLB
+     - one entry each, page *n* in IOTLB set *n*
+   * - walkers
+     - 2 in the first start state, 1 in the second
+   * - table reads per walk
+     - 1
+   * - response queue
+     - 1 entry
+   * - invalidation
+     - one change of page 0, then invalidate pages for every page in two
+       scan steps, after which the model drains and starts again
+
+A waiting miss meets a newer miss only when every walker is busy, which at
+three slots needs a single walker that frees right after it delivers. The
+second start state therefore parks one walker, makes every walk of page 1
+end in a fault and changes no table. Four slots with two walkers would cover
+both cases but run past five minutes.
+
+The model checks the following:
+
+- Every request gets exactly one response, in stream order, and the response
+  carries a translation of its own page.
+- A walker's result reaches exactly the slots that joined it.
+- No TLB fill or micro-TLB copy that was in flight during an invalidation
+  window lands after the window has closed, and once it has closed every TLB
+  entry agrees with the table.
+- A hit returns the translation that the fills and scan steps that entered
+  the pipeline before the lookup leave in the TLB.
+- No second walk of a page starts while a walker of the page that is not
+  stale can be joined or give its result, or while the page's fill has not
+  passed cycle 4.
+- A freed walker never goes to a newer miss while an older one waits.
+- From every state all requests can be answered, and no state is a deadlock.
+
+Faults planted one at a time in a copy of the model were each caught by one
+of these checks, among them a walker that does not close, a micro-TLB hit
+that is not cancelled, lookups without stale marks, a held fill that is not
+dropped, a result that ignores its stream link, a walker freed a cycle early
+and a freed walker that is not reserved.
+
+The model found three faults in the rules as first written, now fixed under
+`Lookup pipeline`_ and `Walks`_:
+
+- A miss in a walker's closing cycle could neither join nor take the
+  result, so it started a second walk of the page. A walker now gives RESULT
+  from its closing cycle on (test ``miss_in_close_cycle``).
+- A walker that freed in the cycle a miss was answered WAIT went to the next
+  miss, a cycle before the waiting slot could claim it. A WAIT answer on its
+  way now counts as a waiting miss (test ``walker_free_at_wait``).
+- Read as "free once the fill is past cycle 3", the hold after delivery let a
+  lookup that entered one cycle ahead of the fill start a second walk. The
+  hold now lasts through the fill's cycle 4 (test ``miss_behind_fill``).
+
+Taken literally, the split micro-TLB compare also returned the data of an
+entry rewritten between the compare and the data select, so the rule that
+such a lookup loses its hit was added (test
+``micro_tlb_rewrite_under_hit``).
+
+Writing the model fixed the following, which the rest of this document
+leaves open:
+
+- A lookup compares the micro-TLB in cycle 1, selects its data in cycle 3,
+  reads the IOTLB RAM in cycle 3 and the IOTLB valid bits in cycle 4. A fill
+  writes the micro-TLB in cycle 1 and the IOTLB RAM and valid bit in cycle
+  3. A scan step clears the micro-TLB in cycle 1, reads the set in cycle 3
+  and clears valid bits in cycle 4. When a fill sets a valid bit that an
+  older scan step clears in the same cycle, the fill wins. With these stages
+  each lookup sees exactly the changes that entered before it.
+- The micro-TLB copy from an IOTLB hit lands in cycle 5, after younger
+  lookups have compared, and is the only write out of pipeline order. A stale
+  lookup makes no copy, and a copy never overwrites a newer fill of its page,
+  because a page has at most one walker that is not stale.
+- A fill already granted when a window opens is not dropped, because every
+  scan step enters behind it. A fill still in the holding register is
+  dropped, and its walker frees.
+- The stale mark that counts in a cycle is the registered mark or
+  ``inv_valid`` of that cycle, for a lookup in cycle 5, for a walker and for
+  the held fill. The window closes in the cycle after the last scan step was
+  in cycle 5.
+- ``s_req_ready`` is high for the next cycle when a slot will be free and no
+  fill, replay or scan step claims that cycle. A scan step that would
+  directly follow another does not claim it, so a waiting request takes the
+  cycle.
+  An accepted request takes its promised entry cycle ahead of maintenance.
+- The response queue takes one result a cycle: the oldest parked result
+  whose predecessor has entered the queue, then a cycle-5 result, then a
+  cycle-3 result. Walk results and RESULT answers are parked and leave
+  through the selector.
+- The stream link is made in cycle 1 to the youngest older slot of the
+  stream and is cleared when that slot's result enters the queue, so a slot
+  that is freed and taken again is never mistaken for a predecessor. A
+  predecessor already in the queue gives no link.
+- The walk answer reaches the slot one cycle after the walk request, which
+  is why a walker must close one cycle before it delivers.
+- A replay that holds a reservation and then hits, joins or takes a result
+  releases the reserved walker in cycle 5.
+
+It leaves out the device-entry cache, context fetches and their replays
+(every device entry hits), request checks, PASID contexts, multi-level and
+nested walks, the walk cache, fault containment and the CONTAINED answer,
+the limit of four walkers for one RID, epochs, fences and releases, page
+sizes, splinters and permissions, invalidate device entry, reset, TLBs of
+more than one entry and a response queue deeper than one. A request that is
+presented but not accepted may be withdrawn.

@@ -170,6 +170,28 @@ Ordering and performance
        cycles after its walk delivers.
      - Every miss answered with the right page, no second walk while the
        walker keeps its key.
+   * - ``miss_in_close_cycle`` (not yet written)
+     - A miss to a page that reaches cycle 5 in the cycle its walker closes,
+       with another walker free.
+     - The miss takes the walk's result, only one walk reads the page's
+       tables, and both responses carry the same translation.
+   * - ``walker_free_at_wait`` (not yet written)
+     - All eight walkers busy. One frees, stale after an invalidation or
+       ending in a fault, in the cycle a miss is answered WAIT, with a newer
+       miss one cycle behind it.
+     - The freed walker goes to the older miss, whose first table read comes
+       before any read of the newer miss.
+   * - ``miss_behind_fill`` (not yet written)
+     - A miss that enters the pipeline one cycle ahead of the IOTLB fill of
+       its page, with the fill's entry cycle delayed by replays.
+     - The miss takes the walk's result, and no second walk reads the page's
+       tables.
+   * - ``micro_tlb_rewrite_under_hit`` (not yet written)
+     - A micro-TLB hit on the entry that the rotating victim will replace
+       next, one and two cycles before a fill or an IOTLB-hit copy of
+       another page rewrites it.
+     - The hit request gets the translation of its own page, never the new
+       entry's.
    * - ``backpressure_all_ports``
      - Random traffic with back-pressure on ``m_rsp``, ``m_atsi`` and every
        AXI channel, late and lost ATS completions.
