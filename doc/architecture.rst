@@ -744,9 +744,9 @@ for more than five minutes.
      - run time
      - result
    * - ``model/invalidation.m``
-     - 10,640,081 when it stops
-     - 220 s
-     - Fails with a deadlock in its final state (see below).
+     - 5,202,777
+     - 77 s
+     - No error.
    * - ``model/pipeline.m``
      - 860,039
      - 91 s
@@ -765,8 +765,8 @@ translation and DMA fences, completion waits with their store, releases,
 translated requests from the device's ATS cache, and ATS invalidations with
 round-robin ITags, completions, timeouts and quarantine. The device may
 complete an ATS invalidation, complete it late or never. Its sizes are three
-slots, two walkers, two pages of one domain, two ITags, four epochs and four
-requests, and software makes one table change followed by invalidate pages,
+slots, two walkers, two pages of one domain, two ITags, four epochs and three
+requests in all, and software makes one table change followed by invalidate pages,
 invalidate IOTLB pages, a completion wait, a second invalidate IOTLB pages
 and a second completion wait. After a completion wait has finished, a
 response that uses the old mapping, a DMA to the old frame that is not
@@ -789,13 +789,14 @@ Writing it fixed the following:
 It leaves out cycle timing, stream order, invalidate device entry and context
 fetches, reset, page sizes and more than one table change.
 
-The model does not pass as committed. In the state where all four requests
-have been answered and software has finished, no rule is enabled, and the
-verifier reports the end of the scenario as a deadlock after 10,640,081
-states. With deadlock detection turned off, the search had covered 37.8
-million states without an error when it was stopped after 600 s, with more
-than a million states still queued, so the model must also be cut down
-before it can finish within five minutes.
+The scenario ends in a state where every request is answered and released,
+every walker is idle and the command ring is done. A rule keeps that state
+from counting as a deadlock, and any other state with no enabled rule is one.
+With four requests the search passed ten million states without an error but
+did not finish in five minutes, so the model runs with three. A planted fault
+in each of the stale marks of walkers, lookups and micro-TLB fills, in the
+completion wait's wait for ATS invalidations and in the DMA fence's wait for
+releases was caught at that size.
 
 Pipeline model
 ~~~~~~~~~~~~~~

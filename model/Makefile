@@ -9,7 +9,7 @@ all: $(MODELS)
 
 $(MODELS): %:
 	@mkdir -p $(BUILD)
-	rumur --threads $(THREADS) --output $(BUILD)/$*.c $*.m
+	rumur --threads $(THREADS) --deadlock-detection stuck --output $(BUILD)/$*.c $*.m
 	cc -O2 -mcx16 -o $(BUILD)/$* $(BUILD)/$*.c -lpthread
 	timeout 300 $(BUILD)/$* > $(BUILD)/$*.log 2>&1; rc=$$?; tail -n 4 $(BUILD)/$*.log; \
 	  grep -q "No error found" $(BUILD)/$*.log && [ $$rc -eq 0 ]

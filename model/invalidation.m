@@ -6,7 +6,7 @@ const
   NPAGE: 2;
   NITAG: 2;
   NEPOCH: 4;
-  NREQUEST: 4;
+  NREQUEST: 3;
 
 type
   slot_t: scalarset(NSLOT);
@@ -490,6 +490,16 @@ ruleset i: itag_t do
     quarantined[i] := false;
   end;
 endruleset;
+
+-- the scenario ends with every request answered and released, every walker
+-- idle and the command ring done; anything else with no rule left is a deadlock
+rule "scenario complete"
+  pc = 6 & requests_left = 0 & cmd = C_IDLE & fence = F_IDLE &
+  forall s: slot_t do slot[s].st = S_FREE endforall &
+  forall w: walk_t do walker[w].st = W_IDLE endforall
+==>
+begin
+end;
 
 invariant "no stale entry after a completion wait"
   reclaimed -> ((!iotlb[0].valid | iotlb[0].frame != F0) & (!utlb[0].valid | utlb[0].frame != F0));
