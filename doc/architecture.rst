@@ -793,10 +793,11 @@ The scenario ends in a state where every request is answered and released,
 every walker is idle and the command ring is done. A rule keeps that state
 from counting as a deadlock, and any other state with no enabled rule is one.
 With four requests the search passed ten million states without an error but
-did not finish in five minutes, so the model runs with three. A planted fault
-in each of the stale marks of walkers, lookups and micro-TLB fills, in the
-completion wait's wait for ATS invalidations and in the DMA fence's wait for
-releases was caught at that size.
+did not finish in five minutes, so the model runs with three. Planted faults,
+one at a time, were caught at that size: no stale mark on walkers when a
+window opens, none on a walker started by a stale lookup, a micro-TLB fill
+that ignores staleness, a completion wait that does not wait for ATS
+invalidations, and a DMA fence that does not wait for releases.
 
 Pipeline model
 ~~~~~~~~~~~~~~
