@@ -193,7 +193,9 @@ the cycle of a WAIT answer is reserved for that slot a cycle later instead of
 going to the next miss. A new miss can therefore never take a walker that an
 older one waits for. The replay re-reads the device entry, so an invalidation
 that completed while the slot waited is seen. One RID holds at most four
-walkers while misses of other RIDs wait.
+walkers while misses of other RIDs wait. ``sk_ptw`` names the RID that holds
+four busy walkers, and the reservation then goes to the oldest waiting slot
+of another RID, or to the oldest of that RID when no other waits.
 
 A walker closes to joins one cycle before it delivers, so a join cannot land
 after the delivery list was taken. Its result is known from the closing cycle
@@ -629,6 +631,10 @@ Walk channels
    * - ``ww_any``
      - ``sk_req`` to ``sk_ptw``
      - At least one slot waits for a walker.
+   * - ``wcap_valid``, ``wcap_rid``
+     - ``sk_ptw`` to ``sk_req``
+     - Registered. A RID holds four or more busy walkers, and its waiting
+       slots are passed over for a reservation while other slots wait.
    * - ``wf_valid``, ``wf_walker``
      - ``sk_ptw`` to ``sk_req``
      - Pulse when the walker is free and reserved for the oldest waiting

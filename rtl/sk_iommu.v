@@ -198,6 +198,8 @@ module sk_iommu (
   wire                      wa_w;
 
   wire                      ww_any;
+  wire                      wcap_valid;
+  wire [     `SK_RID_W-1:0] wcap_rid;
   wire                      wf_valid;
   wire [  `SK_WALKER_W-1:0] wf_walker;
 
@@ -461,6 +463,8 @@ module sk_iommu (
       .wa_r             (wa_r),
       .wa_w             (wa_w),
       .ww_any           (ww_any),
+      .wcap_valid       (wcap_valid),
+      .wcap_rid         (wcap_rid),
       .wf_valid         (wf_valid),
       .wf_walker        (wf_walker),
       .dl_valid         (dl_valid),
@@ -640,6 +644,8 @@ module sk_iommu (
       .wa_r                 (wa_r),
       .wa_w                 (wa_w),
       .ww_any               (ww_any),
+      .wcap_valid           (wcap_valid),
+      .wcap_rid             (wcap_rid),
       .wf_valid             (wf_valid),
       .wf_walker            (wf_walker),
       .dl_valid             (dl_valid),

@@ -29,6 +29,8 @@ module sk_ptw (
     output wire wa_r,
     output wire wa_w,
     input wire ww_any,
+    output wire wcap_valid,
+    output wire [`SK_RID_W-1:0] wcap_rid,
     output wire wf_valid,
     output wire [`SK_WALKER_W-1:0] wf_walker,
     output wire dl_valid,
@@ -356,6 +358,45 @@ module sk_ptw (
   assign reserve_en = wf_fire ? wf_pick : {N{1'b0}};
   assign wf_valid   = wf_fire;
   assign wf_walker  = onehot_index(wf_pick);
+
+  // a requester that holds four walkers is passed over for a freed walker
+  // while misses of other requesters wait, and at most one can at a time
+  localparam CAP_WALKERS = 4;
+  wire [N-1:0] w_busy = ~w_free & ~w_rsv;
+  reg [N-1:0] cap_hold;
+  reg [WI:0] cap_count;
+  integer cap_i;
+  integer cap_j;
+
+  always @(*) begin
+    for (cap_i = 0; cap_i < N; cap_i = cap_i + 1) begin
+      cap_count = {(WI + 1) {1'b0}};
+      for (cap_j = 0; cap_j < N; cap_j = cap_j + 1) begin
+        cap_count = cap_count + {{WI{1'b0}}, w_busy[cap_j] &&
+            (w_rid[cap_j*`SK_RID_W+:`SK_RID_W] == w_rid[cap_i*`SK_RID_W+:`SK_RID_W])};
+      end
+      cap_hold[cap_i] = w_busy[cap_i] && (cap_count >= CAP_WALKERS);
+    end
+  end
+
+  wire [WI-1:0] cap_index = onehot_index(lowest(cap_hold));
+  reg wcap_valid_reg;
+  reg [`SK_RID_W-1:0] wcap_rid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wcap_valid_reg <= 1'b0;
+    end else begin
+      wcap_valid_reg <= |cap_hold;
+    end
+  end
+
+  always @(posedge clk) begin
+    wcap_rid_reg <= w_rid[cap_index*`SK_RID_W+:`SK_RID_W];
+  end
+
+  assign wcap_valid = wcap_valid_reg;
+  assign wcap_rid   = wcap_rid_reg;
 
   // pasid context requests
   wire [N-1:0] pc_grant;

@@ -87,6 +87,8 @@ module sk_req_table #(
     input wire [   `SK_RID_W-1:0] dl_rid,
 
     input wire                    wf_valid,
+    input wire                    wcap_valid,
+    input wire [   `SK_RID_W-1:0] wcap_rid,
     input wire [`SK_WALKER_W-1:0] wf_walker,
 
     input wire                  push_valid,
@@ -393,8 +395,26 @@ module sk_req_table #(
   // walker reservation for the oldest waiting slot
   wire [N-1:0] ww_sel;
 
+  // slots of a requester that holds four walkers wait behind the others
+  reg [N-1:0] ww_capped_reg;
+  integer cap_slot;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ww_capped_reg <= {N{1'b0}};
+    end else begin
+      for (cap_slot = 0; cap_slot < N; cap_slot = cap_slot + 1) begin
+        ww_capped_reg[cap_slot] <= wcap_valid &&
+            (slot_rid[cap_slot*`SK_RID_W+:`SK_RID_W] == wcap_rid);
+      end
+    end
+  end
+
+  wire [N-1:0] ww_open = st_walker_wait & ~ww_capped_reg;
+  wire [N-1:0] ww_cand = (|ww_open) ? ww_open : st_walker_wait;
+
   sk_req_oldest u_ww_oldest (
-      .cand (st_walker_wait),
+      .cand (ww_cand),
       .older(older),
       .sel  (ww_sel),
       .any  (ww_any)

@@ -230,6 +230,8 @@ module tb_req;
       .wa_w             (wa_w),
       .ww_any           (ww_any),
       .wf_valid         (wf_valid),
+      .wcap_valid       (1'b0),
+      .wcap_rid         ({`SK_RID_W{1'b0}}),
       .wf_walker        (wf_walker),
       .dl_valid         (dl_valid),
       .dl_walker        (dl_walker),
