@@ -1276,17 +1276,21 @@ task automatic test_invalidate_random_race();
     wait_cycles($urandom % 400);
     begin_change();
     repeat (1 + $urandom % 2) random_change($urandom % 4, commands);
+    end_change();
 
     // device permissions change alone, so only the device entry is invalidated
+    // the entry is a change of its own because a request can pair the cached
+    // old entry with a table that it walks after the change
     if (chance(30)) begin
       bit [15:0] rid;
       dte_t d;
       rid = rid_list[$urandom%rid_list.size()];
       d = group_dte(rid_group[rid], chance(80), chance(70), chance(80));
+      begin_change();
       write_dte(rid, d);
+      end_change();
       commands.push_back(cmd_inv_device(rid));
     end
-    end_change();
     cmd_then_wait(commands);
     if (chance(40)) wait_completions();
     if (round % 8 == 7) wait_responses();
