@@ -5,8 +5,11 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and who worked concrete cases through it. A
 second review of the plan added cases 1 to 5. Every finding below held for
 the plan and is fixed in the architecture and the interface specification,
-except R11, which needed none. Tests marked "not yet written" are listed in
-the test plan.
+except R11, which needed none. Each test is named with its suite (top, race
+or sys under ``dv/``) and described in the test plan. Two later changes got
+the same review: the reversed domain bits of the IOTLB set hash, where none
+of the cases worked (per-domain mapping, range scans, splinters, cost) broke
+it, and the four-walker limit per requester, rows B1 and B2.
 
 .. list-table::
    :header-rows: 1
@@ -25,7 +28,7 @@ the test plan.
      - The completion wait waits for every ATS invalidation first, and the
        root complex presents earlier translated requests before the
        completion.
-     - ``ats_write_before_completion`` (not yet written)
+     - sys and race ``ats_write_before_completion``
    * - R2
      - Two RIDs of one domain with different device permissions, or with
        different PASID tables, shared TLB entries and got each other's
@@ -33,21 +36,22 @@ the test plan.
      - high
      - Device permission is applied per request and never cached, and RIDs
        of one domain must share mode, stage-2 root and PASID table.
-     - ``shared_domain_permissions`` (not yet written)
+     - race ``shared_domain_permissions``
    * - R3
      - A miss that waited for a walker lost it every time to a newer miss,
        because its replay reached cycle 5 too late.
      - high
      - A freed walker is reserved for the oldest waiting miss in the cycle
        it frees.
-     - ``walker_starvation`` (not yet written)
+     - race ``walker_starvation``
    * - R4
      - A miss that joined in a walker's last cycle got no response or another
        page's translation, and misses before the fill walked twice.
      - high
      - A walker closes to joins one cycle before delivery and keeps its key
        and result until its fill has passed the IOTLB read stage.
-     - ``join_at_delivery`` (not yet written) and the pipeline model
+     - race ``join_at_delivery``, ``miss_in_close_cycle``,
+       ``miss_behind_fill`` and the pipeline model
    * - R5
      - A write accepted in one epoch and answered after a completion wait
        advanced the epoch was counted in the new epoch, so the wait finished
@@ -55,7 +59,8 @@ the test plan.
      - high
      - At the response the slot's own epoch moves to the unreleased count,
        and the tag keeps it until the release.
-     - ``completion_wait_release_order`` (not yet written)
+     - sys and race ``completion_wait_release_order``, race
+       ``fence_release_race`` and the invalidation model
    * - R6
      - A translated write from a RID without ATS whose device entry was not
        cached skipped the request checks, and a PASID beyond the table was
@@ -63,22 +68,25 @@ the test plan.
      - high
      - The request checks are one function applied on a hit and after a
        fetch, before any PASID or table read.
-     - ``request_checks_cached_and_fetched`` (not yet written)
+     - sys ``translated_without_ats`` (translated and ATS requests, entry
+       cached and fetched). The length and PASID checks run in top
+       ``random_s2``, ``random_s1`` and ``random_nested`` only, with no
+       directed test that forces both paths.
    * - R7
      - A late completion of a timed-out ITag completed the next invalidation
        that reused the ITag, also after a reset.
      - high
      - ITags go round robin, a timed-out ITag is quarantined, and the first
        invalidation after reset waits one timeout period.
-     - ``ats_invalidation_timeout``, ``ats_reset_outstanding`` (not yet
-       written)
+     - sys ``ats_invalidation_timeout``, ``ats_completion_timeout_race``,
+       ``ats_reset_outstanding`` and the invalidation model
    * - R8
      - A read and a write joined on a read-only page were both aborted
        because the walk checked the write's access.
      - medium
      - A walk never checks direction, and each joined slot runs its own
        access check.
-     - ``joined_read_write_read_only`` (not yet written)
+     - race ``joined_read_write_read_only``
    * - R9
      - A RID that faulted on every request held nearly every slot and cut
        the port to about 0.04 responses per cycle.
@@ -87,15 +95,17 @@ the test plan.
        oldest-first walkers, and the translated stage-1 root in the PASID
        context. A hold output naming requesters was not taken, because
        containment bounds the slots without changing the request port.
-     - ``fault_isolation`` (not yet written)
+     - sys ``fault_containment``, ``fault_isolation_one_read``,
+       ``fault_isolation_two_read``, ``fault_isolation_hostile``, race
+       ``containment_joined_walk``
    * - R10
      - Sixty-five requesters thrashed a 64-entry LRU device cache, and every
        device-cache miss became a full walk.
      - high
      - A context fetch engine with its own credits, replays that carry the
        fetched entry, and rotating replacement.
-     - ``throughput_all_hit`` and ``fault_isolation`` with 65 RIDs (not yet
-       written)
+     - sys ``throughput_all_hit`` and the ``fault_isolation`` tests, each
+       with 65 RIDs and the device-cache misses reported
    * - R11
      - A micro-TLB hit and an IOTLB hit due in the same cycle cannot both
        leave one response port.
@@ -103,26 +113,26 @@ the test plan.
      - None. The latency limits apply to a request with nothing older in
        its stream and no older result at the port, and the loaded latency is
        reported beside them.
-     - ``hit_latency``, ``throughput_all_hit`` (not yet written)
+     - top ``hit_latency``, top and sys ``throughput_all_hit`` (loaded
+       latency reported)
    * - R12
      - With 256 tags held until release, throughput fell below target once
        releases came more than about 263 cycles late.
      - medium
      - Tags of 10 bits, which cover about 1,000 cycles.
-     - ``throughput_all_hit`` with releases up to 300 cycles late (not yet
-       written)
+     - sys ``throughput_all_hit``, releases up to 300 cycles late
    * - R13
      - Sixty-four guests that used the same I/O virtual address all fell in
        one IOTLB set.
      - medium
      - The set index is XORed with the low domain bits, also for scan steps.
-     - ``throughput_shared_iova`` (not yet written)
+     - race and sys ``throughput_shared_iova``
    * - case 1
      - A stage-2 invalidate-pages left the translated stage-1 root in the
        PASID context, so the next walk read the old host page.
      - high
      - A stage-2 invalidate-pages clears every PASID context of the domain.
-     - ``stage2_invalidate_pasid_context`` (not yet written)
+     - race ``stage2_invalidate_pasid_context``
    * - case 2
      - A surviving 2 MiB splinter of a 1 GiB page filled the micro-TLB with
        the true size and brought an invalidated page back, and could report
@@ -130,7 +140,7 @@ the test plan.
      - high
      - Splinters are 2 MiB pages for lookup, invalidation, micro-TLB fills
        and ATS answers, and only a walk's own delivery carries the true size.
-     - ``splinter_invalidate`` (not yet written)
+     - race ``splinter_invalidate``
    * - case 3
      - A miss that waited for a walker through a device-entry change and its
        invalidations started an unmarked walk from the old root and filled
@@ -138,14 +148,14 @@ the test plan.
      - high
      - Lookups carry the stale mark to the walker they start, and a waiting
        slot replays and re-reads its device entry when it gets a walker.
-     - ``waiting_miss_invalidate`` (not yet written)
+     - race ``waiting_miss_invalidate``
    * - case 4
      - The stage-1 root of a request without a PASID was undefined in
        stage-1 and nested modes, so DMA could bypass the guest's tables.
      - medium
      - Such a request uses PASID-table entry 0 and is PASID 0 in every tag,
        join, walk-cache entry and invalidation.
-     - ``pasid_zero_without_pasid`` (not yet written)
+     - race ``pasid_zero_without_pasid``
    * - case 5
      - Device-cache replacement dropped a faulting RID's containment every
        21,000 cycles, and the repeated stalls cost the others about 33% of
@@ -153,4 +163,22 @@ the test plan.
      - high
      - Containment is one bit per RID in a RAM that replacement cannot
        touch, cleared only by invalidate-device-entry and reset.
-     - ``fault_isolation`` with 48-read faults (not yet written)
+     - sys ``fault_isolation_hostile`` (48-read faults)
+   * - later B1
+     - Four-walker limit: a walker reserved for a slot counts toward the
+       slot's RID only once the walk starts, and the marks of capped slots
+       lag by two cycles, so two reservations within about eight cycles give
+       one RID a fifth walker while another RID waits.
+     - medium
+     - Not fixed. Listed in the known issues. The fix returns the RID of the
+       reserved slot to the walker unit and spaces reservations until the
+       marks have settled.
+     - none yet
+   * - later B2
+     - Four-walker limit: with two RIDs at four walkers each, only one is
+       named, so a slot of the other takes a freed walker while a third RID
+       waits.
+     - medium
+     - Not fixed. Listed in the known issues. The fix names both RIDs.
+     - none yet
+

@@ -1,7 +1,61 @@
 Sikasso-IOMMU known issues
 ==========================
 
-The following are not yet in the repository:
+Each entry gives the issue and its reason. Figures name the make target that
+measured them.
 
-- The protocol models of the invalidation protocol and the lookup pipeline
-  are not yet written, so no counterexample from them has become a test.
+Targets missed
+--------------
+
+- Fault isolation with 48-read hostile tables costs the other requesters
+  18.3% of their hit throughput over the first 30,000 cycles after the faults
+  start, against a limit of 10% (``make test``, sys ``fault_isolation_hostile``;
+  19.7% in the Verilator build). The faulting requester's misses fill every
+  slot within about 4,200 cycles, and it is contained only when its first
+  walks end, about 9,300 cycles in. After containment the loss is 3.1%. The
+  one-read and two-read runs lose 2.3% and 3.0%.
+
+Weaknesses
+----------
+
+- The limit of four walkers per requester can be exceeded while its state
+  settles. A walker reserved for a waiting slot counts toward that slot's RID
+  only once the replay starts the walk, and the marks of capped slots lag the
+  walker count by two cycles, so reservations made within about eight cycles
+  of each other can give one RID a fifth walker while another RID waits. Only
+  one capped RID is named, so when two RIDs hold four walkers each, the other
+  one's slots are not passed over.
+- Containment counts consecutive faulted walks in a 64-entry table in
+  ``sk_ptw`` and counts only the requester's own waiting slots, not slots of
+  other requesters joined to its walks.
+- Invalidate pages clears the whole walk cache rather than the domain's
+  entries, and every stage-2 invalidation scans all 256 IOTLB sets, because
+  nested entries can sit at any address.
+- A quarantined ITag keeps its ATS invalidation tracker, so a device that
+  never answers can occupy all eight trackers and delay ATS invalidations to
+  other devices until the quarantine periods pass.
+- Stage-1 root updates to the PASID-context cache are dropped when their
+  four-entry queue is full, and PASID-entry fetches share the four context
+  fetch buffers with device-entry fetches, so a burst of PASID misses makes
+  device-entry misses retry.
+- The PASID-context cache keeps its 128 tags in flops, which is a large share
+  of the ``sk_ctx`` area.
+- When a result from cycle 3, one from cycle 5 and a parked result meet at the
+  response queue, the parked one goes first, then cycle 5, then cycle 3, which
+  is not strictly oldest first.
+- A read or write response whose ID has nothing outstanding would underflow
+  that source's credit count in ``sk_csr``. The bound checker flags it, but
+  the RTL does not guard against a slave that breaks the protocol.
+- Only one MSI write is in flight at a time, and the ring-halted MSI can leave
+  ahead of queued events while event logging is stopped.
+
+Checks
+------
+
+- Mutant 25 survives and is waived, because the field it changes is never
+  read before it is written. Its equivalence is argued, not proved.
+- The proof of the ATS invalidation trackers is bounded to 10 cycles from
+  reset (``make formal``). Induction did not close.
+- The layout figures in the README come from the RTL before the four-walker
+  limit was added to ``sk_ptw`` and ``sk_req``. ``make synth`` has run on the
+  current RTL, ``make pnr`` has not.
