@@ -15,7 +15,7 @@ include tools/tools.mk
 
 all: lint test elab
 
-ci: lint test elab
+ci: lint test elab coverage formal mutants
 
 lint:
 	verilator --lint-only -Wall --top-module $(TOP) -f $(RTL_F)

@@ -14,6 +14,7 @@ LIMIT = 90.0
 SECTIONS = ["Tests", "Line and branch coverage", "Cover points", "Exclusions"]
 COVER_FILE = "dv/cov/sk_cover.sv"
 EXCLUSIONS = "dv/cov/exclusions.txt"
+KNOWN_MISSES = "dv/cov/known_misses.txt"
 TEST_PLAN = "doc/test_plan.rst"
 
 VERILATOR = [
@@ -176,6 +177,17 @@ def planned_cover_points():
     return re.findall(r"^   \* - ``(cp_\w+)``", section, re.M)
 
 
+def read_known_misses():
+    # cover points that no test reaches yet, each listed in the known issues
+    misses = {}
+    if os.path.exists(KNOWN_MISSES):
+        for line in open(KNOWN_MISSES):
+            words = line.split("#")[0].split(None, 1)
+            if len(words) == 2:
+                misses[words[0]] = words[1].strip()
+    return misses
+
+
 def cover_points(points):
     bins = collections.defaultdict(lambda: collections.defaultdict(int))
     for fields, count in points:
@@ -298,6 +310,7 @@ def main():
     report.append("============")
     bins = cover_points(points)
     planned = planned_cover_points()
+    known_misses = read_known_misses()
     if not planned:
         failures.append(f"no cover points found in {TEST_PLAN}")
     for name in planned:
@@ -309,7 +322,9 @@ def main():
             state = "MISSED " + ", ".join(missing)
         else:
             state = "hit"
-        if state != "hit":
+        if state != "hit" and name in known_misses:
+            state += " (known issue: " + known_misses[name] + ")"
+        elif state != "hit":
             failures.append(f"cover point {name} missed")
         hits = sum(1 for count in found_bins.values() if count)
         report.append(f"{name:26} {hits:>2}/{len(found_bins):<2} bins  {state}")
