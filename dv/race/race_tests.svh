@@ -2020,6 +2020,16 @@ task automatic run_test(string name);
     "invalidate_during_fetch": test_invalidate_during_fetch();
     "nested_table_rules": test_nested_table_rules();
     "containment_joined_walk": test_containment_joined_walk();
+    "miss_in_close_cycle": test_miss_in_close_cycle();
+    "walker_free_at_wait": test_walker_free_at_wait();
+    "miss_behind_fill": test_miss_behind_fill();
+    "micro_tlb_rewrite_under_hit": test_micro_tlb_rewrite_under_hit();
+    "level_skip_early_exit": test_level_skip_early_exit();
+    "ats_completion_at_timeout": test_ats_completion_at_timeout();
+    "ats_completion_zero_timeout": test_ats_completion_zero_timeout();
+    "fence_epoch_full": test_fence_epoch_full();
+    "walker_rid_limit": test_walker_rid_limit();
+    "reset_during_command": test_reset_during_command();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

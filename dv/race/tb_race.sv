@@ -271,6 +271,8 @@ module tb_race;
 
   `include "race_board.svh"
   `include "race_tasks.svh"
+  `include "race_pipeline.svh"
+  `include "race_rules.svh"
   `include "race_tests.svh"
 
   string test_name;
