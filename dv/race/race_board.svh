@@ -109,31 +109,114 @@ function automatic void end_change();
   change_base.delete();
 endfunction
 
+typedef struct {
+  bit [127:0] low;
+  bit [127:0] high;
+  bit low_present;
+  bit high_present;
+  int gen;
+} entry_image_t;
+
+function automatic entry_image_t entry_image(bit [15:0] rid, int gen);
+  entry_image_t x;
+  bit [51:0] address;
+  address = dt_base + {rid, 5'b0};
+  x.low_present = mem.exists(address[51:4]);
+  x.high_present = mem.exists(address[51:4] + 1);
+  x.low = x.low_present ? mem[address[51:4]] : 128'h0;
+  x.high = x.high_present ? mem[address[51:4]+1] : 128'h0;
+  x.gen = gen;
+  return x;
+endfunction
+
+function automatic void put_entry_image(bit [15:0] rid, entry_image_t x);
+  bit [51:0] address;
+  address = dt_base + {rid, 5'b0};
+  if (x.low_present) mem[address[51:4]] = x.low;
+  else mem.delete(address[51:4]);
+  if (x.high_present) mem[address[51:4]+1] = x.high;
+  else mem.delete(address[51:4] + 1);
+endfunction
+
+function automatic bit same_entry(entry_image_t a, entry_image_t b);
+  return a.low_present == b.low_present && a.high_present == b.high_present &&
+      a.low == b.low && a.high == b.high;
+endfunction
+
+// the older of two images, where -1 is the newest
+function automatic int older_gen(int a, int b);
+  if (a < 0) return b;
+  if (b < 0) return a;
+  return (a < b) ? a : b;
+endfunction
+
+function automatic void revert_generation(int k, ref bit [127:0] saved[bit [47:0]],
+                                          ref bit absent[bit [47:0]]);
+  line_change_t changes[$];
+  changes = gen_lines[k];
+  foreach (changes[i]) begin
+    bit [47:0] line;
+    line = changes[i].line;
+    if (!saved.exists(line) && !absent.exists(line)) begin
+      if (mem.exists(line)) saved[line] = mem[line];
+      else absent[line] = 1'b1;
+    end
+    if (changes[i].existed) mem[line] = changes[i].old_value;
+    else mem.delete(line);
+  end
+endfunction
+
 // Predicts the request on the newest image and on the image before each live
 // generation, newest first. The memory is put back before returning, and no
 // time passes, so the memory model never sees the older images.
-function automatic void predict_images(entry_t e, ref pred_t preds[$], ref int gens[$]);
+//
+// The device entry is cached apart from the tables, so each image is then
+// predicted again with every other live version of the request's own entry.
+// entry_gens gives the image that the entry came from.
+function automatic void predict_images(entry_t e, ref pred_t preds[$], ref int gens[$],
+                                       ref int entry_gens[$]);
   bit [127:0] saved[bit [47:0]];
   bit absent[bit [47:0]];
+  entry_image_t own[$];
+  entry_image_t versions[$];
   preds.delete();
   gens.delete();
-  preds.push_back(predict(e.rid, e.pasid_valid, e.pasid, e.va, e.len, e.write, e.kind));
-  gens.push_back(-1);
-  for (int k = gen_count - 1; k >= e.first_gen; k--) begin
-    line_change_t changes[$];
-    changes = gen_lines[k];
-    foreach (changes[i]) begin
-      bit [47:0] line;
-      line = changes[i].line;
-      if (!saved.exists(line) && !absent.exists(line)) begin
-        if (mem.exists(line)) saved[line] = mem[line];
-        else absent[line] = 1'b1;
-      end
-      if (changes[i].existed) mem[line] = changes[i].old_value;
-      else mem.delete(line);
-    end
+  entry_gens.delete();
+
+  for (int k = gen_count; k >= e.first_gen; k--) begin
+    entry_image_t x;
+    bit known;
+    int gen;
+    gen = (k < gen_count) ? k : -1;
+    if (gen >= 0) revert_generation(k, saved, absent);
     preds.push_back(predict(e.rid, e.pasid_valid, e.pasid, e.va, e.len, e.write, e.kind));
-    gens.push_back(k);
+    gens.push_back(gen);
+    entry_gens.push_back(gen);
+    x = entry_image(e.rid, gen);
+    own.push_back(x);
+    known = 1'b0;
+    foreach (versions[v]) if (same_entry(versions[v], x)) known = 1'b1;
+    if (!known) versions.push_back(x);
+  end
+  foreach (saved[line]) mem[line] = saved[line];
+  foreach (absent[line]) mem.delete(line);
+
+  // entry of one image with the tables of another
+  if (versions.size() < 2) return;
+  for (int k = gen_count; k >= e.first_gen; k--) begin
+    int gen;
+    int n;
+    gen = (k < gen_count) ? k : -1;
+    n = gen_count - k;
+    if (gen >= 0) revert_generation(k, saved, absent);
+    foreach (versions[v]) begin
+      if (same_entry(versions[v], own[n])) continue;
+      put_entry_image(e.rid, versions[v]);
+      preds.push_back(predict(e.rid, e.pasid_valid, e.pasid, e.va, e.len, e.write, e.kind));
+      gens.push_back(gen);
+      entry_gens.push_back(versions[v].gen);
+      put_entry_image(e.rid, own[n]);
+    end
   end
   foreach (saved[line]) mem[line] = saved[line];
   foreach (absent[line]) mem.delete(line);
@@ -157,6 +240,10 @@ endfunction
 function automatic string pred_text(pred_t p);
   return $sformatf("status %0d addr %h size %0d r %0d w %0d (event %0d reason %02h)", p.abort,
                    p.addr, p.size, p.read_ok, p.write_ok, p.event_type, p.reason);
+endfunction
+
+function automatic string image_text(int gen);
+  return (gen < 0) ? "now" : $sformatf("before change %0d", gen);
 endfunction
 
 function automatic void add_expected_events(entry_t e, pred_t preds[$], bit matched[$]);
@@ -191,6 +278,7 @@ function automatic void board_response(int tag);
   entry_t e;
   pred_t preds[$];
   int gens[$];
+  int entry_gens[$];
   bit matched[$];
   int stale;
   int serial;
@@ -202,7 +290,7 @@ function automatic void board_response(int tag);
   e = book[tag];
   serial = e.serial;
   book_busy[tag] = 1'b0;
-  predict_images(e, preds, gens);
+  predict_images(e, preds, gens, entry_gens);
 
   // a RID that may be contained can also get the containment answer on a miss
   if (contain_allowed.exists(e.rid) &&
@@ -212,12 +300,13 @@ function automatic void board_response(int tag);
         pred_abort(`SK_EVT_IO_PAGE_FAULT, `SK_PF_CONTAINED);
     preds.push_back(contained);
     gens.push_back(-1);
+    entry_gens.push_back(-1);
   end
 
   stale = -2;
   foreach (preds[i]) begin
     matched.push_back(pred_match(preds[i]));
-    if (matched[i] && stale == -2) stale = gens[i];
+    if (matched[i] && stale == -2) stale = older_gen(gens[i], entry_gens[i]);
   end
 
   records[serial].response = cycle;
@@ -238,7 +327,11 @@ function automatic void board_response(int tag);
                      m_rsp_status, m_rsp_addr, m_rsp_size, m_rsp_read_ok, m_rsp_write_ok,
                      pred_text(preds[0]));
     for (int i = 1; i < preds.size(); i++)
-      text = {text, $sformatf(" or before change %0d %s", gens[i], pred_text(preds[i]))};
+      if (entry_gens[i] == gens[i])
+        text = {text, $sformatf(" or before change %0d %s", gens[i], pred_text(preds[i]))};
+      else
+        text = {text, $sformatf(" or tables %s with device entry %s %s", image_text(gens[i]),
+                                image_text(entry_gens[i]), pred_text(preds[i]))};
     fail(text);
     return;
   end
