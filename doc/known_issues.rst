@@ -56,6 +56,3 @@ Checks
   read before it is written. Its equivalence is argued, not proved.
 - The proof of the ATS invalidation trackers is bounded to 10 cycles from
   reset (``make formal``). Induction did not close.
-- The layout figures in the README come from the RTL before the four-walker
-  limit was added to ``sk_ptw`` and ``sk_req``. ``make synth`` has run on the
-  current RTL, ``make pnr`` has not.
