@@ -131,6 +131,9 @@ module sk_cmd_ats (
 
   assign req_ready = !first_reg && (|free_vec) && !atsi_valid_reg && rst_n;
 
+  // a programmed timeout of 0 acts as 1
+  wire [31:0] timeout_period = (cfg_ats_timeout == 32'd0) ? 32'd1 : cfg_ats_timeout;
+
   // the first request after reset waits one timeout period, so that late
   // completions of itags issued before the reset cannot match it
   always @(posedge clk) begin
@@ -142,7 +145,7 @@ module sk_cmd_ats (
       if (!first_run_reg) begin
         if (req_valid) begin
           first_run_reg   <= 1'b1;
-          first_timer_reg <= cfg_ats_timeout;
+          first_timer_reg <= timeout_period;
         end
       end else if (first_timer_reg == 32'd0) begin
         first_reg     <= 1'b0;
@@ -225,7 +228,7 @@ module sk_cmd_ats (
           T_SEND: begin
             if (sent && (send_reg == t[TRK_W-1:0])) begin
               state_reg[t] <= T_WAIT;
-              timer_reg[t] <= {{QUARANTINE_SHIFT{1'b0}}, cfg_ats_timeout};
+              timer_reg[t] <= {{QUARANTINE_SHIFT{1'b0}}, timeout_period};
             end
           end
           T_WAIT: begin
@@ -233,7 +236,7 @@ module sk_cmd_ats (
               state_reg[t] <= T_FREE;
             end else if (timer_reg[t] == {TIMER_W{1'b0}}) begin
               state_reg[t] <= T_QUAR;
-              timer_reg[t] <= {cfg_ats_timeout, {QUARANTINE_SHIFT{1'b0}}};
+              timer_reg[t] <= {timeout_period, {QUARANTINE_SHIFT{1'b0}}};
               event_reg[t] <= 1'b1;
             end else begin
               timer_reg[t] <= timer_reg[t] - 1'b1;
