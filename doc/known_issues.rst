@@ -15,6 +15,16 @@ Targets missed
   walks end, about 9,300 cycles in. After containment the loss is 3.1%. The
   one-read and two-read runs lose 2.3% and 3.0%.
 
+Failing tests
+-------------
+
+- Race ``walker_free_at_wait`` (seed 1, ``make test``) fails in one of its
+  offsets. Older miss of RID 8 accepted in cycle 6645, newer miss of RID 9 in
+  cycle 6646, and the faulting walk's response in cycle 6653. The freed walker
+  read the newer miss's table in cycle 6659, and the older miss's first read
+  came in cycle 6728, where the older miss must be served first. The variant
+  with a walker made stale by an invalidation passes at every offset.
+
 Weaknesses
 ----------
 
@@ -51,6 +61,13 @@ Weaknesses
 
 Checks
 ------
+
+- The ``rid_limit`` bin of cover point ``cp_walker_wait`` is not reached
+  (``make coverage``). It samples a WAIT answer given because the RID holds
+  four walkers, but the limit acts when a freed walker is reserved in
+  ``sk_req``, and a new miss is answered WAIT only while another slot waits.
+  The bin no longer matches the design and has not been moved to the
+  reservation.
 
 - Mutant 25 survives and is waived, because the field it changes is never
   read before it is written. Its equivalence is argued, not proved.
