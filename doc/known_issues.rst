@@ -25,6 +25,12 @@ Failing tests
   came in cycle 6728, where the older miss must be served first. The variant
   with a walker made stale by an invalidation passes at every offset.
 
+- Six tests of the test plan are not yet written: ``device_entry_checks``,
+  ``event_merge``, ``event_write_error``,
+  ``request_checks_cached_and_fetched``, ``stream_order_random`` and
+  ``translation_disable``. Their checks run only inside the random and unit
+  tests, with no directed test that forces each case.
+
 Weaknesses
 ----------
 

@@ -84,13 +84,13 @@ Translation
        0, then an invalidation of PASID 0.
      - PASID-table entry 0 is used, both share TLB entries and walks, and
        the invalidation clears them.
-   * - ``device_entry_checks``
+   * - ``device_entry_checks`` (not yet written)
      - Device entries not valid, with each reserved bit, modes 5 to 7, bad
        depths and PT_SIZE in every mode, RIDs at and above ``DT_SIZE``,
        device-table and PASID-table read errors.
      - Invalid device entry and hardware-error events and reasons, no read
        for an out-of-range RID.
-   * - ``request_checks_cached_and_fetched``
+   * - ``request_checks_cached_and_fetched`` (not yet written)
      - Every request check, and pairs of failing checks, with the device
        entry cached and not cached.
      - Reason and priority of each check, no PASID or table read after a
@@ -100,7 +100,7 @@ Translation
        cached, and from a device with ATS.
      - TRANSLATED_NO_ATS and ATS_NO_ATS aborts, translated success with the
        device permission check.
-   * - ``translation_disable``
+   * - ``translation_disable`` (not yet written)
      - ``CTRL.TE`` cleared and set under traffic.
      - Aborts without events after the write, normal answers before it.
    * - ``shared_domain_permissions``
@@ -139,7 +139,7 @@ Ordering and performance
    * - test
      - stimulus
      - checks
-   * - ``stream_order_random``
+   * - ``stream_order_random`` (not yet written)
      - Random reads, writes and ATS requests of 64 RIDs with hits, misses,
        faults and fetch misses mixed, ``m_rsp_ready`` random.
      - Stream order within each RID, hits passing misses of other streams.
@@ -156,7 +156,8 @@ Ordering and performance
    * - ``throughput_shared_iova``
      - 64 domains that use the same I/O virtual addresses.
      - At least 0.95 responses per cycle once warm.
-   * - ``fault_isolation``
+   * - ``fault_isolation_one_read``, ``fault_isolation_two_read``,
+       ``fault_isolation_hostile``
      - 64 RIDs of all-hit traffic and one RID whose every request faults,
        with one-read faults, two-read nested faults and 48-read hostile
        tables, event ring full, 300-cycle memory.
@@ -170,23 +171,23 @@ Ordering and performance
        cycles after its walk delivers.
      - Every miss answered with the right page, no second walk while the
        walker keeps its key.
-   * - ``miss_in_close_cycle`` (not yet written)
+   * - ``miss_in_close_cycle``
      - A miss to a page that reaches cycle 5 in the cycle its walker closes,
        with another walker free.
      - The miss takes the walk's result, only one walk reads the page's
        tables, and both responses carry the same translation.
-   * - ``walker_free_at_wait`` (not yet written)
+   * - ``walker_free_at_wait``
      - All eight walkers busy. One frees, stale after an invalidation or
        ending in a fault, in the cycle a miss is answered WAIT, with a newer
        miss one cycle behind it.
      - The freed walker goes to the older miss, whose first table read comes
        before any read of the newer miss.
-   * - ``miss_behind_fill`` (not yet written)
+   * - ``miss_behind_fill``
      - A miss that enters the pipeline one cycle ahead of the IOTLB fill of
        its page, with the fill's entry cycle delayed by replays.
      - The miss takes the walk's result, and no second walk reads the page's
        tables.
-   * - ``micro_tlb_rewrite_under_hit`` (not yet written)
+   * - ``micro_tlb_rewrite_under_hit``
      - A micro-TLB hit on the entry that the rotating victim will replace
        next, one and two cycles before a fill or an IOTLB-hit copy of
        another page rewrites it.
@@ -299,10 +300,10 @@ Events and interrupts
        completion-wait interrupt due while it is full.
      - Records, tail, overflow, drop count, and the completion-wait
        interrupt delivered while the ring is full.
-   * - ``event_merge``
+   * - ``event_merge`` (not yet written)
      - Repeated faults on one page, alternating keys, more than 255 repeats.
      - Merged counts, saturation, first occurrence's fields kept.
-   * - ``event_write_error``
+   * - ``event_write_error`` (not yet written)
      - SLVERR on an event write with records queued, then the error cleared.
      - ``EVT_ERROR``, no tail movement, records rewritten in order.
    * - ``msi_interrupts``
@@ -346,6 +347,58 @@ The five corner cases of the requirements are covered as follows:
      - ``event_ring_wrap_overflow``
    * - An AXI error on a table read shared by three coalesced walks.
      - ``axi_error_table_read``
+
+Further tests
+-------------
+
+These tests were added to the suites beyond the plan above. Each checks
+exactly one response per request in stream order and runs under a cycle
+watchdog like every other test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - suite
+     - checks
+   * - ``random_s1``, ``random_nested``
+     - top
+     - Random stage-1 and nested tables against the reference model.
+   * - ``nested_random_tables``
+     - race
+     - Nested tables with skips, early exits and different page sizes in the
+       two stages.
+   * - ``axi_error_joined_walk``
+     - race
+     - A table read error on the last stage-2 read of a joined nested walk.
+   * - ``containment_joined_walk``
+     - race
+     - Containment of a RID whose walk other RIDs have joined.
+   * - ``fence_release_race``
+     - race
+     - Releases in the cycles around a fence's epoch advance.
+   * - ``invalidate_during_fetch``, ``invalidate_during_nested_walk``
+     - race
+     - Invalidations around a device or PASID entry fetch and around the
+       reads of a nested walk.
+   * - ``ats_completion_at_timeout``, ``ats_completion_zero_timeout``
+     - race
+     - Completions swept around the end of ``ATS_TIMEOUT``, also with a
+       timeout of 0 and 1.
+   * - ``fence_epoch_full``
+     - race
+     - A fence that waits because the next epoch still has traffic.
+   * - ``walker_rid_limit``
+     - race
+     - A freed walker goes to another RID's waiting miss while one RID holds
+       four walkers.
+   * - ``reset_during_command``
+     - race
+     - Reset during a command fetch, its execution and a completion-wait
+       store.
+   * - ``cwait_interrupt_ring_full``
+     - sys
+     - The completion-wait interrupt with the event ring full.
 
 Cover points
 ------------
