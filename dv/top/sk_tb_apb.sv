@@ -17,8 +17,14 @@ module sk_tb_apb (
 );
   import sk_tb_pkg::*;
 
+  // psel follows two counters, so a transfer that starts in the step where
+  // the last one ended never writes psel twice in one step. Verilator commits
+  // such writes in source order rather than in the order they ran.
+  int unsigned started;
+  int unsigned finished;
+  assign psel = started != finished;
+
   initial begin
-    psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
     paddr = '0;
@@ -30,7 +36,7 @@ module sk_tb_apb (
   task automatic transfer(bit write, bit [11:0] address, bit [31:0] data_in,
                           output bit [31:0] data_out, output bit error);
     int waited;
-    psel <= 1'b1;
+    started <= started + 1;
     penable <= 1'b0;
     pwrite <= write;
     paddr <= address;
@@ -46,7 +52,7 @@ module sk_tb_apb (
     end while (!pready);
     data_out = prdata;
     error = pslverr;
-    psel <= 1'b0;
+    finished <= finished + 1;
     penable <= 1'b0;
   endtask
 
