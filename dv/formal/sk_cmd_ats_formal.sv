@@ -79,6 +79,9 @@ module sk_cmd_ats_formal (
   always @(posedge clk) timeout_last <= cfg_ats_timeout;
   always @(*) if (initialized) assume (cfg_ats_timeout == timeout_last);
 
+  // a programmed timeout of 0 acts as 1
+  wire [31:0] period = (cfg_ats_timeout == 32'd0) ? 32'd1 : cfg_ats_timeout;
+
   wire accept = req_valid && req_ready;
 
   // previous state and timer of each tracker
@@ -116,8 +119,8 @@ module sk_cmd_ats_formal (
     always @(posedge clk) begin
       if (initialized && rst_n) begin
         // a wait ends within one timeout period and a quarantine within four
-        a_wait_bound : assert (!waiting || dut.timer_reg[t] <= {2'b00, cfg_ats_timeout});
-        a_quarantine_bound : assert (!quarantined || dut.timer_reg[t] <= {cfg_ats_timeout, 2'b00});
+        a_wait_bound : assert (!waiting || dut.timer_reg[t] <= {2'b00, period});
+        a_quarantine_bound : assert (!quarantined || dut.timer_reg[t] <= {period, 2'b00});
         a_timer_runs : assert (!(stayed && (waiting || quarantined)) ||
                                dut.timer_reg[t] == timer_last[t] - 1'b1);
       end

@@ -18,6 +18,9 @@ module sk_cmd_ats_sva (
   localparam T_WAIT = 2'd2;
   localparam T_QUAR = 2'd3;
 
+  // a programmed timeout of 0 acts as 1
+  wire [31:0] period = (cfg_ats_timeout == 32'd0) ? 32'd1 : cfg_ats_timeout;
+
   wire accept = req_valid && req_ready;
 
   a_alloc_free :
@@ -29,10 +32,10 @@ module sk_cmd_ats_sva (
   for (t = 0; t < 8; t = t + 1) begin : g_tracker
     a_wait_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
-        state_reg[t] == T_WAIT |-> timer_reg[t] <= {2'b00, cfg_ats_timeout});
+        state_reg[t] == T_WAIT |-> timer_reg[t] <= {2'b00, period});
     a_quarantine_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
-        state_reg[t] == T_QUAR |-> timer_reg[t] <= {cfg_ats_timeout, 2'b00});
+        state_reg[t] == T_QUAR |-> timer_reg[t] <= {period, 2'b00});
     a_timer_runs :
     assert property (@(posedge clk) disable iff (!rst_n)
         (state_reg[t] == T_WAIT || state_reg[t] == T_QUAR) ##1 state_reg[t] == $past(state_reg[t])
