@@ -44,11 +44,12 @@ def run(row):
     lines = open(path).read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        # the line may have moved since the draw
+        # the line may have moved since the draw: take the copy of its text
+        # nearest to where it was drawn
         matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
+        if not matches:
             return row, "line gone"
-        index = matches[0]
+        index = min(matches, key=lambda i: (abs(i - index), i))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     open(path, "w").write("\n".join(lines))
