@@ -215,7 +215,10 @@ Every burst is INCR with a beat size of 16 bytes (``arsize`` and ``awsize``
 its data is presented only after its address has been accepted.
 ``m_axi_rready`` and ``m_axi_bready`` are high in every cycle outside reset.
 Read data of different IDs may be interleaved. The block issues no exclusive
-access and treats EXOKAY as OKAY. SLVERR and DECERR are errors.
+access and treats EXOKAY as OKAY. SLVERR and DECERR are errors. A read beat
+or write response whose ID has no read or write outstanding breaks the
+protocol. The block accepts it, drops it, changes no other state and sets
+``STATUS.AXI_UNEXPECTED``.
 
 .. list-table::
    :header-rows: 1
@@ -668,6 +671,37 @@ Each request that ends in a fault, error or failed check logs its own event
 with its own RID, PASID, direction and address, even when several requests
 shared one walk (see `Events`_).
 
+Walkers
+~~~~~~~
+
+A request that misses both TLBs in a translating mode needs a walk. It joins
+a walk in progress for the same domain, PASID and 4 KiB page while that walk
+can still take it, and otherwise it needs one of the eight walkers. A request
+that finds no walker it may take waits for one. A walker counts against the
+RID of the request it was reserved or started for, from that cycle until the
+walker frees.
+
+A waiting request is eligible when its RID holds fewer than four walkers, or
+when no request of another RID waits for a walker. Walkers are given out by
+three rules:
+
+- A walker that frees goes to the oldest eligible waiting request, however
+  its walk ended (translation, fault, hardware error, stale end or
+  containment). Age is the order of acceptance on ``s_req``. When several
+  walkers free together, each goes to the oldest eligible request that is
+  left once the earlier ones have been counted against their RIDs.
+- A request that is not waiting takes a free walker only when no eligible
+  request waits.
+- No RID holds more than four walkers while a request of another RID waits
+  for a walker.
+
+When every waiting request belongs to a RID that holds four walkers and
+requests of two or more RIDs wait, a freed walker stays free until a walker
+of one of those RIDs frees or a request of another RID arrives. The first
+table read of a request's walk therefore comes before the first table read
+of any younger request that took a walker later, unless the older request's
+RID was at its limit when that walker was given.
+
 Fault containment
 ~~~~~~~~~~~~~~~~~
 
@@ -734,15 +768,18 @@ own delivery and the micro-TLB entry filled with it carry the true size.
        RID's containment and fault count.
    * - invalidate pages, stage 1 (domain, PASID or all, range)
      - TLB entries of the domain with s1 = 1 whose page overlaps the range,
-       for the PASID or for all PASIDs, and every walk-cache entry of the
-       domain.
+       for the PASID or for all PASIDs, and every stage-1 walk-cache entry
+       of the domain.
    * - invalidate pages, stage 2 (domain, range)
      - TLB entries of the domain with kind (0, 1) whose page overlaps the
        range, every TLB entry of the domain with kind (1, 1), every
        walk-cache entry of the domain, and every PASID context of the domain.
 
-An invalidation may clear more than the table lists (for example the whole
-walk cache), never less. A range of all addresses overlaps every entry.
+An invalidation may clear more TLB entries than the table lists, never
+fewer. Walk-cache entries of other domains, and stage-2 walk-cache entries
+of the domain after a stage-1 invalidation, are kept, so one guest's
+invalidations do not add table reads to another guest's walks. A range of
+all addresses overlaps every entry.
 
 A walk, context fetch or TLB fill that is in progress at any time while an
 invalidation is being applied delivers its result to the requests that were
@@ -1036,7 +1073,10 @@ An invalidation that gets no completion within ``ATS_TIMEOUT`` cycles of its
 ``m_atsi`` handshake times out. It logs an IOTLB-invalidate-timeout event and
 counts as complete, and its ITag is quarantined until a completion with its
 RID and ITag arrives (which is then dropped) or four more ``ATS_TIMEOUT``
-periods pass. A completion that arrives within ``ATS_TIMEOUT`` cycles of the
+periods pass. A timed-out invalidation is no longer outstanding, so it does
+not count toward the eight, and only its ITag stays quarantined. A device
+that never answers therefore delays another device's invalidations by at
+most one ``ATS_TIMEOUT`` period. A completion that arrives within ``ATS_TIMEOUT`` cycles of the
 handshake always completes the invalidation, and one that arrives more than
 ``ATS_TIMEOUT`` + 2 cycles after it never does. In between, exactly one of
 the two outcomes happens. ``ATS_TIMEOUT`` = 0 acts as 1. A change of
@@ -1503,6 +1543,11 @@ Register fields
      - 3
      - CMD_BUSY
      - A command fetch or command is in progress. Read only.
+   * - ``STATUS``
+     - 4
+     - AXI_UNEXPECTED
+     - Set when a read beat or write response arrives on ``m_axi`` with an
+       ID that has nothing outstanding. Writing 1 clears it.
    * - ``IRQ_STATUS``
      - 3:0
      - causes

@@ -47,6 +47,7 @@
 #define SK_STATUS_EVT_OVERFLOW (1u << 1)
 #define SK_STATUS_EVT_ERROR    (1u << 2)
 #define SK_STATUS_CMD_BUSY     (1u << 3)
+#define SK_STATUS_AXI_UNEXPECTED (1u << 4)
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define SK_IRQ_EVENT    (1u << 0)

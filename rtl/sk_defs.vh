@@ -13,10 +13,15 @@
 `define SK_SIZE_W 6
 `define SK_VPN_W 52
 `define SK_PPN_W 40
+// a proof may set smaller sizes, always as a pair
+`ifndef SK_SLOTS
 `define SK_SLOT_W 6
 `define SK_SLOTS 64
+`endif
+`ifndef SK_WALKERS
 `define SK_WALKER_W 3
 `define SK_WALKERS 8
+`endif
 `define SK_CBUF_W 2
 `define SK_CBUFS 4
 
@@ -292,6 +297,7 @@
 `define SK_STATUS_EVT_OVERFLOW 1
 `define SK_STATUS_EVT_ERROR 2
 `define SK_STATUS_CMD_BUSY 3
+`define SK_STATUS_AXI_UNEXPECTED 4
 
 // ring sizes as log2 of entries, 16-byte entries
 `define SK_RING_LOG_W 5
