@@ -695,6 +695,7 @@ module sk_iommu (
       .inv_type             (inv_type),
       .inv_rid              (inv_rid),
       .inv_domain           (inv_domain),
+      .inv_stage2           (inv_stage2),
       .inv_done             (inv_done_ptw),
       .m_ar_valid           (ptw_ar_valid),
       .m_ar_ready           (ptw_ar_ready),

@@ -152,3 +152,78 @@ module sk_ptw_sva (
 endmodule
 
 bind sk_ptw sk_ptw_sva u_sva (.*);
+
+module sk_ptw_wcache_sva #(
+    parameter int OWNER_W = 17
+) (
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              hold,
+    input logic                              fill_en,
+    input logic                              write_now,
+    input logic                              clear_req,
+    input logic                              clear_ack,
+    input logic                              clr_run,
+    input logic [             `SK_DOM_W-1:0] clr_domain,
+    input logic                              clr_stage2,
+    input logic [        `SK_WC_ENTRIES-1:0] valid,
+    input logic [OWNER_W*`SK_WC_ENTRIES-1:0] owner
+);
+
+  localparam int Groups = `SK_WC_ENTRIES / `SK_WC_CLEAR_GROUP;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  function automatic logic owned(int e, logic [`SK_DOM_W-1:0] domain, logic stage2);
+    logic [OWNER_W-1:0] o;
+    o = owner[e*OWNER_W+:OWNER_W];
+    return o[OWNER_W-1:1] == domain && (stage2 || o[0] == `SK_PTW_S1);
+  endfunction
+
+  // no fill is taken or written while an invalidation of pages is open
+  a_no_fill_in_window :
+  assert property (hold |-> !fill_en && !write_now);
+
+  // a clear runs inside its request and takes one cycle to start and one per group
+  a_clear_in_request :
+  assert property (clr_run |-> clear_req);
+  a_clear_time :
+  assert property (clear_req && !clr_run && !$past(clr_run) |-> ##Groups clear_ack);
+  a_ack_once :
+  assert property (clear_ack |=> !clear_ack);
+
+  // once acknowledged, no valid entry belongs to the cleared domain and stage
+  genvar e;
+  generate
+    for (e = 0; e < `SK_WC_ENTRIES; e = e + 1) begin : g_entry
+      a_cleared :
+      assert property (clear_ack |=> !(valid[e] && owned(e, clr_domain, clr_stage2)));
+      // an entry leaves only through a clear of its own domain and stage
+      a_exact :
+      assert property (valid[e] && !(clr_run && owned(e, clr_domain, clr_stage2)) |=> valid[e]);
+    end
+  endgenerate
+
+  c_clear :
+  cover property (clear_ack);
+
+endmodule
+
+bind sk_ptw_wcache sk_ptw_wcache_sva #(
+    .OWNER_W(OWNER_W)
+) u_wcache_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .hold      (hold),
+    .fill_en   (fill_en),
+    .write_now (write_now),
+    .clear_req (clear_req),
+    .clear_ack (clear_ack),
+    .clr_run   (clr_run_reg),
+    .clr_domain(clr_domain_reg),
+    .clr_stage2(clr_stage2_reg),
+    .valid     (valid_reg),
+    .owner     (owner_reg)
+);

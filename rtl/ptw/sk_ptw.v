@@ -80,6 +80,7 @@ module sk_ptw (
     input wire [`SK_INV_W-1:0] inv_type,
     input wire [`SK_RID_W-1:0] inv_rid,
     input wire [`SK_DOM_W-1:0] inv_domain,
+    input wire inv_stage2,
     output wire inv_done,
     output wire m_ar_valid,
     input wire m_ar_ready,
@@ -164,9 +165,9 @@ module sk_ptw (
   wire [N*`SK_PTW_READS_W-1:0] w_reads;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // the walk cache is cleared whole and every table read is one beat
+  // every table read is one beat
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = &{1'b0, inv_domain, mr_last};
+  wire unused_inputs = &{1'b0, mr_last};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // walker controls
@@ -704,7 +705,9 @@ module sk_ptw (
   endgenerate
 
   // step engine and walk cache
-  wire wc_clear = inv_valid && (inv_type == `SK_INV_PAGES);
+  wire inv_pages = inv_valid && (inv_type == `SK_INV_PAGES);
+  wire wc_clear_ack;
+  reg  inv_finished_reg;
 
   sk_ptw_engine u_engine (
       .clk            (clk),
@@ -724,7 +727,11 @@ module sk_ptw (
       .w_resp         (w_resp),
       .w_stale        (w_stale),
       .inv_valid      (inv_valid),
-      .wc_clear       (wc_clear),
+      .wc_hold        (inv_pages),
+      .wc_clear_req   (inv_pages && !inv_finished_reg),
+      .wc_clear_domain(inv_domain),
+      .wc_clear_stage2(inv_stage2),
+      .wc_clear_ack   (wc_clear_ack),
       .eng_pick       (eng_pick),
       .wb_en          (wb_en),
       .wb_next        (wb_next),
@@ -738,10 +745,11 @@ module sk_ptw (
 
   // containment
   wire clr_ack;
-  reg inv_finished_reg;
   reg inv_done_reg;
   wire clr_req = inv_valid && (inv_type == `SK_INV_DEVICE) && !inv_finished_reg;
-  wire inv_finish = inv_valid && !inv_finished_reg && ((inv_type != `SK_INV_DEVICE) || clr_ack);
+  wire part_done = (inv_type == `SK_INV_DEVICE) ? clr_ack :
+      (inv_type == `SK_INV_PAGES) ? wc_clear_ack : 1'b1;
+  wire inv_finish = inv_valid && !inv_finished_reg && part_done;
 
   wire ev_a_valid = r6_valid_reg || rel6_valid_reg;
   wire [`SK_RID_W-1:0] ev_a_rid = r6_valid_reg ? r6_rid_reg : rel6_rid_reg;

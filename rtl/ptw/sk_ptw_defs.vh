@@ -70,6 +70,8 @@
 // walk-cache entry count and index width
 `define SK_WC_ENTRIES 256
 `define SK_WC_IDX_W 8
+// entries compared per cycle by a domain clear
+`define SK_WC_CLEAR_GROUP 64
 
 // per-walker read count, at most 48 table reads a walk
 `define SK_PTW_READS_W 6

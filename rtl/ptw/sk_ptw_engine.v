@@ -20,8 +20,12 @@ module sk_ptw_engine (
     input wire [          `SK_PTW_N*2-1:0] w_resp,
     input wire [            `SK_PTW_N-1:0] w_stale,
 
-    input wire inv_valid,
-    input wire wc_clear,
+    input  wire                 inv_valid,
+    input  wire                 wc_hold,
+    input  wire                 wc_clear_req,
+    input  wire [`SK_DOM_W-1:0] wc_clear_domain,
+    input  wire                 wc_clear_stage2,
+    output wire                 wc_clear_ack,
 
     output wire [     `SK_PTW_N-1:0] eng_pick,
     output wire [     `SK_PTW_N-1:0] wb_en,
@@ -36,6 +40,8 @@ module sk_ptw_engine (
 );
 
   localparam TAG_W = 84;
+  localparam TAG_STAGE = 0;
+  localparam TAG_DOM_LO = 1 + `SK_LEVEL_W;
   localparam HASH_W = `SK_WC_IDX_W;
   localparam PAD_W = `SK_VPN_W - `SK_PPN_W;
 
@@ -525,22 +531,28 @@ module sk_ptw_engine (
   sk_ptw_wcache #(
       .TAG_W(TAG_W)
   ) u_wcache (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .probe_en (probe_en),
-      .probe_idx(probe_idx),
-      .probe_tag(e2_tag_reg),
-      .probe_hit(wc_hit),
-      .probe_ppn(wc_ppn),
-      .probe_r  (wc_r),
-      .probe_w  (wc_w),
-      .fill_en  (e2_fill_reg && fresh),
-      .fill_idx (e2_fill_idx_reg),
-      .fill_tag (e2_fill_tag_reg),
-      .fill_ppn (e2_fill_ppn_reg),
-      .fill_r   (e2_fill_r_reg),
-      .fill_w   (e2_fill_w_reg),
-      .clear    (wc_clear)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .probe_en    (probe_en),
+      .probe_idx   (probe_idx),
+      .probe_tag   (e2_tag_reg),
+      .probe_hit   (wc_hit),
+      .probe_ppn   (wc_ppn),
+      .probe_r     (wc_r),
+      .probe_w     (wc_w),
+      .fill_en     (e2_fill_reg && fresh),
+      .fill_idx    (e2_fill_idx_reg),
+      .fill_tag    (e2_fill_tag_reg),
+      .fill_domain (e2_fill_tag_reg[TAG_DOM_LO+:`SK_DOM_W]),
+      .fill_stage  (e2_fill_tag_reg[TAG_STAGE]),
+      .fill_ppn    (e2_fill_ppn_reg),
+      .fill_r      (e2_fill_r_reg),
+      .fill_w      (e2_fill_w_reg),
+      .hold        (wc_hold),
+      .clear_req   (wc_clear_req),
+      .clear_domain(wc_clear_domain),
+      .clear_stage2(wc_clear_stage2),
+      .clear_ack   (wc_clear_ack)
   );
 
   wire use_hit = e2_probe_reg && wc_hit;

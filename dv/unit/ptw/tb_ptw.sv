@@ -91,6 +91,7 @@ module tb_ptw;
   logic [`SK_INV_W-1:0] inv_type = '0;
   logic [`SK_RID_W-1:0] inv_rid = '0;
   logic [`SK_DOM_W-1:0] inv_domain = '0;
+  logic inv_stage2 = 1'b0;
   logic inv_done;
   logic m_ar_valid;
   logic m_ar_ready;
@@ -183,6 +184,7 @@ module tb_ptw;
       .inv_type             (inv_type),
       .inv_rid              (inv_rid),
       .inv_domain           (inv_domain),
+      .inv_stage2           (inv_stage2),
       .inv_done             (inv_done),
       .m_ar_valid           (m_ar_valid),
       .m_ar_ready           (m_ar_ready),
@@ -254,6 +256,8 @@ module tb_ptw;
     bit        stale;
     result_t   exp;
     int        exp_reads;
+    result_t   old;
+    bit        old_ok;
     int        walker;
     longint    age;
   } slot_t;
@@ -270,8 +274,16 @@ module tb_ptw;
     int        rid;
     result_t   exp;
     int        exp_reads;
+    result_t   old;
+    bit        old_ok;
     int        reads;
   } walker_t;
+
+  typedef struct {
+    bit [15:0] domain;
+    bit [51:0] vpn;
+    int        reads;
+  } walk_log_t;
 
   typedef struct {
     int     slot;
@@ -302,6 +314,7 @@ module tb_ptw;
   replay_t  replays                [      $];
   ctx_rsp_t ctx_q                  [      $];
   fp_t      fp_q                   [      $];
+  walk_log_t walk_log              [      $];
   bit       contained_now          [int];
   bit       contained_ever         [int];
   int       fault_run              [int];
@@ -323,6 +336,17 @@ module tb_ptw;
   int       stat_walks = 0;
   int       stat_max_reads = 0;
   int       stat_rewait = 0;
+
+  // a table change raced against its invalidation, where requests presented before the
+  // window closes may see the old tables
+  result_t  race_old               [bit [51:0]];
+  bit       race_armed = 0;
+  bit       race_window_seen = 0;
+  bit       race_closed = 0;
+  int       race_clear_probes = 0;
+  int       race_old_taken = 0;
+  int       race_new_after = 0;
+  int       race_pend_drops = 0;
 
   bit       prev_wr_valid = 0;
   int       prev_wr_slot = 0;
@@ -392,7 +416,9 @@ module tb_ptw;
   function automatic void finish_slot(int s, result_t got, string how);
     checks++;
     stat_status[got.status]++;
-    if (!same_result(got, slots[s].exp)) begin
+    if (slots[s].old_ok && !same_result(got, slots[s].exp) && same_result(got, slots[s].old)) begin
+      race_old_taken++;
+    end else if (!same_result(got, slots[s].exp)) begin
       fail($sformatf(
            "slot %0d rid %0d vpn %h %s: got %s expected %s",
            s,
@@ -407,6 +433,7 @@ module tb_ptw;
            )
            ));
     end
+    if (race_old.exists(slots[s].vpn) && !slots[s].old_ok) race_new_after++;
     slots[s].state = S_FREE;
   endfunction
 
@@ -424,6 +451,8 @@ module tb_ptw;
     w = wa_walker;
     stat_kind[wa_kind]++;
     if (slots[s].state != S_ASK) fail($sformatf("answer for slot %0d not asking", s));
+    // presented after the window closed, so only the new tables count
+    if (race_closed || (race_window_seen && !inv_valid)) slots[s].old_ok = 0;
     if (slots[s].stale && (wa_kind == `SK_WACK_JOIN || wa_kind == `SK_WACK_RESULT)) begin
       fail($sformatf("stale request of slot %0d took kind %0d", s, wa_kind));
     end
@@ -447,6 +476,8 @@ module tb_ptw;
             rid: slots[s].rid,
             exp: slots[s].exp,
             exp_reads: slots[s].exp_reads,
+            old: slots[s].old,
+            old_ok: slots[s].old_ok,
             reads: 0
         };
         slots[s].state = S_WALK;
@@ -506,7 +537,7 @@ module tb_ptw;
       if (dl_status != `SK_ST_PAGE_FAULT || dl_reason != `SK_PF_CONTAINED)
         fail("cut delivery fields");
     end else begin
-      if (!same_result(got, wk[w].exp)) begin
+      if (!same_result(got, wk[w].exp) && !(wk[w].old_ok && same_result(got, wk[w].old))) begin
         fail($sformatf(
              "walker %0d vpn %h delivered %s expected %s", w, wk[w].vpn, show(got), show(wk[w].exp)
              ));
@@ -527,6 +558,7 @@ module tb_ptw;
       else if (dl_status == `SK_ST_OK) fault_run[wk[w].rid] = 0;
     end
     if (wk[w].reads > 48) fail($sformatf("walker %0d made %0d reads", w, wk[w].reads));
+    walk_log.push_back('{domain: wk[w].domain, vpn: wk[w].vpn, reads: wk[w].reads});
     if (wk[w].reads > stat_max_reads) stat_max_reads = wk[w].reads;
     wk[w].delivered = 1;
     for (int s = 0; s < SLOTS; s++) begin
@@ -662,6 +694,12 @@ module tb_ptw;
       if (pc_upd_valid) check_ctx_update();
       if (m_ar_valid && m_ar_ready) wk[m_ar_id[2:0]].reads++;
       if (inv_done) inv_dones++;
+      if (race_armed && inv_valid) race_window_seen = 1;
+      if (race_armed && race_window_seen && !inv_valid) race_closed = 1;
+      if (inv_valid && dut.u_engine.u_wcache.clr_run_reg && dut.u_engine.probe_en) begin
+        race_clear_probes++;
+      end
+      if (inv_valid && !prev_inv && dut.u_engine.u_wcache.pend_valid_reg) race_pend_drops++;
       prev_inv = inv_valid;
       if (inv_valid) begin
         for (int w = 0; w < WALKERS; w++) begin
@@ -721,6 +759,8 @@ module tb_ptw;
         slots[s].stale = rq.stale;
         slots[s].exp = expected(rq.rid, rq.pasid, rq.vpn, reads);
         slots[s].exp_reads = reads;
+        slots[s].old_ok = race_armed && race_old.exists(rq.vpn);
+        slots[s].old = slots[s].old_ok ? race_old[rq.vpn] : slots[s].exp;
         slots[s].age = age_count++;
         wr_valid <= 1'b1;
         wr_slot <= 6'(s);
@@ -839,14 +879,16 @@ module tb_ptw;
     repeat (20) @(posedge clk);
   endtask
 
-  task automatic invalidate(bit [1:0] kind, int rid, int hold);
+  task automatic invalidate(bit [1:0] kind, int rid, int hold, int domain = 0, bit stage2 = 1,
+                            bit now = 0);
     int seen;
     seen = inv_dones;
-    @(posedge clk);
+    if (!now) @(posedge clk);
     inv_valid <= 1'b1;
     inv_type <= kind;
     inv_rid <= 16'(rid);
-    inv_domain <= 16'h0;
+    inv_domain <= 16'(domain);
+    inv_stage2 <= stage2;
     repeat (hold) @(posedge clk);
     while (inv_dones == seen) @(posedge clk);
     repeat (2) @(posedge clk);
@@ -882,6 +924,8 @@ module tb_ptw;
     slots[0].stale = 0;
     slots[0].exp = expected(rid, 0, vpn, reads);
     slots[0].exp_reads = reads;
+    slots[0].old = slots[0].exp;
+    slots[0].old_ok = 0;
     slots[0].age = age_count++;
     hold_wr = 1;
     rst_n <= 1'b1;
@@ -1000,7 +1044,7 @@ module tb_ptw;
           addr = ({24'h0, e[51:12]} << 12) + (longint'(index_of(vpn, int'(e[11:9]))) << 3);
       end
       slverr[addr>>4] = 1;
-      invalidate(`SK_INV_PAGES, 0, 1);
+      invalidate(`SK_INV_PAGES, 0, 1, 150);
       u_mem.lat_min = 40;
       u_mem.lat_max = 60;
       joins = stat_kind[`SK_WACK_JOIN];
@@ -1027,7 +1071,7 @@ module tb_ptw;
       vpn = random_vpn(6);
       vpn &= (52'h1 << 52) - 1;
       build_deepest(dom_root[160], 6, ctx_cfg[ctx_key(16'd160, 20'h0)].root, 6, vpn);
-      invalidate(`SK_INV_PAGES, 0, 1);
+      invalidate(`SK_INV_PAGES, 0, 1, 160);
       expect_exact_reads = 1;
       push_req(260, 0, vpn);
       wait_idle(20000, "deepest");
@@ -1153,7 +1197,7 @@ module tb_ptw;
     for (int n = 0; n < 10; n++) begin
       repeat (200 + $urandom % 300) @(posedge clk);
       invalidate(($urandom % 2) ? `SK_INV_PAGES : `SK_INV_DEVICE, 200 + ($urandom % 40),
-                 1 + $urandom % 20);
+                 1 + $urandom % 20, rid_cfg[rids[$urandom%rids.size()]].domain, 1'($urandom));
     end
     wait_idle(400000, "random");
     foreach (errored[n]) slverr.delete(errored[n]);
@@ -1246,7 +1290,8 @@ module tb_ptw;
         end
       end
 
-      invalidate(`SK_INV_PAGES, 0, 1);
+      invalidate(`SK_INV_PAGES, 0, 1, 195);
+      invalidate(`SK_INV_PAGES, 0, 1, 196);
       push_req(295, 0, host_vpn);
       push_req(295, 0, host_vpn ^ 52'h1);
       push_req(295, 0, host_vpn ^ 52'h200);
@@ -1268,16 +1313,222 @@ module tb_ptw;
     for (int n = 0; n < 3; n++) begin
       vpn = random_vpn(4) & 52'h0_0000_FFFF_FFFF;
       build_plain(dom_root[197], 4, vpn, 0, 0);
-      invalidate(`SK_INV_PAGES, 0, 1);
+      invalidate(`SK_INV_PAGES, 0, 1, 197);
       push_req(297, 0, vpn);
       repeat (150) @(posedge clk);
       write_entry(dom_root[197], index_of(vpn, 4), make_entry(1, 1, 1, 3, new_table()));
       build_plain(dom_root[197], 4, vpn, 0, 0);
-      invalidate(`SK_INV_PAGES, 0, 1);
+      invalidate(`SK_INV_PAGES, 0, 1, 197);
       wait_idle(20000, "walk across a change");
       push_req(297, 0, vpn);
       wait_idle(20000, "walk after a change");
     end
+    u_mem.lat_min = 2;
+    u_mem.lat_max = 30;
+  endtask
+
+  // table reads of the one walk of a page, from the walk log
+  function automatic int logged_reads(int domain, bit [51:0] vpn);
+    int found;
+    int reads;
+    found = 0;
+    reads = -1;
+    foreach (walk_log[n]) begin
+      if (walk_log[n].domain == 16'(domain) && walk_log[n].vpn == vpn) begin
+        found++;
+        reads = walk_log[n].reads;
+      end
+    end
+    if (found != 1) fail($sformatf("domain %0d vpn %h walked %0d times", domain, vpn, found));
+    return reads;
+  endfunction
+
+  task automatic walk_one(int rid, bit [19:0] pasid, bit [51:0] vpn, output int reads);
+    walk_log.delete();
+    push_req(rid, pasid, vpn);
+    wait_idle(20000, "single walk");
+    reads = logged_reads(rid_cfg[rid].domain, vpn);
+  endtask
+
+  // pages that share every table above level 1
+  function automatic bit [51:0] family_page(bit [51:0] base, int n);
+    return {base[51:9], 9'(n)};
+  endfunction
+
+  // full-depth chain of one page of a family
+  function automatic void build_family(bit [39:0] root, int depth, bit [51:0] base, int n);
+    bit [51:0] page;
+    page = family_page(base, n);
+    void'(deep_s2(root, depth, page[39:0]));
+  endfunction
+
+  // two domains and a stage-1 domain with cached upper levels, invalidated one at a time,
+  // after which the cleared domain walks from the root and the others read only the leaf
+  task automatic phase_domain_clear();
+    int rids[3];
+    int doms[3];
+    bit [51:0] base[3];
+    int next_page;
+    int reads;
+    bit warm;
+    $display("phase: walk-cache clear by domain and stage");
+    doms = '{181, 182, 183};
+    rids = '{281, 282, 283};
+    add_domain(181, 3);
+    add_rid(281, 181, `SK_MODE_S2);
+    add_domain(182, 3);
+    add_rid(282, 182, `SK_MODE_S2);
+    add_domain(183, 1);
+    add_rid(283, 183, `SK_MODE_S1);
+    add_ctx(183, 20'h0, 3, 0, 0);
+    u_mem.lat_min = 2;
+    u_mem.lat_max = 30;
+
+    // warm, and pick other pages while two domains share a walk-cache index
+    warm = 0;
+    for (int attempt = 0; attempt < 8 && !warm; attempt++) begin
+      warm = 1;
+      next_page = 1;
+      for (int d = 0; d < 3; d++) begin
+        base[d] = {25'h0, 9'($urandom_range(1, 511)), 9'($urandom_range(1, 511)), 9'h0};
+        for (int n = 0; n < 12; n++) begin
+          build_family((d == 2) ? ctx_cfg[ctx_key(16'd183, 20'h0)].root : dom_root[doms[d]], 3,
+                       base[d], n);
+        end
+        walk_one(rids[d], 0, family_page(base[d], 0), reads);
+        if (attempt == 0 && reads != 3) begin
+          fail($sformatf("cold walk of domain %0d made %0d reads", doms[d], reads));
+        end
+      end
+      for (int d = 0; d < 3; d++) begin
+        walk_one(rids[d], 0, family_page(base[d], next_page), reads);
+        if (reads != 1) warm = 0;
+      end
+      next_page++;
+    end
+    if (!warm) fail("no pages found whose walk-cache entries stay apart");
+
+    // stage 2 of the first domain
+    invalidate(`SK_INV_PAGES, 0, 1, 181, 1);
+    for (int d = 0; d < 3; d++) begin
+      walk_one(rids[d], 0, family_page(base[d], next_page), reads);
+      if (reads != ((d == 0) ? 3 : 1)) begin
+        fail($sformatf("after a stage-2 clear of domain 181, domain %0d made %0d reads", doms[d],
+                       reads));
+      end
+    end
+    next_page++;
+
+    // stage 1 of a stage-2 domain keeps its entries
+    invalidate(`SK_INV_PAGES, 0, 1, 182, 0);
+    for (int d = 0; d < 3; d++) begin
+      walk_one(rids[d], 0, family_page(base[d], next_page), reads);
+      if (reads != 1) begin
+        fail($sformatf("after a stage-1 clear of domain 182, domain %0d made %0d reads", doms[d],
+                       reads));
+      end
+    end
+    next_page++;
+
+    // stage 1 of the stage-1 domain
+    invalidate(`SK_INV_PAGES, 0, 1, 183, 0);
+    for (int d = 0; d < 3; d++) begin
+      walk_one(rids[d], 0, family_page(base[d], next_page), reads);
+      if (reads != ((d == 2) ? 3 : 1)) begin
+        fail($sformatf("after a stage-1 clear of domain 183, domain %0d made %0d reads", doms[d],
+                       reads));
+      end
+    end
+    next_page++;
+
+    // stage 2 of the second domain, with a device invalidation between that clears nothing
+    invalidate(`SK_INV_DEVICE, 282, 1);
+    invalidate(`SK_INV_PAGES, 0, 1, 182, 1);
+    for (int d = 0; d < 3; d++) begin
+      walk_one(rids[d], 0, family_page(base[d], next_page), reads);
+      if (reads != ((d == 1) ? 3 : 1)) begin
+        fail($sformatf("after a stage-2 clear of domain 182, domain %0d made %0d reads", doms[d],
+                       reads));
+      end
+    end
+  endtask
+
+  // walks probe the walk cache while a clear runs, around a table change that the clear
+  // covers, so requests presented before the window closes may get the old page and
+  // later ones only the new
+  task automatic phase_clear_race();
+    bit [51:0] base;
+    int reads;
+    $display("phase: walks probing during a walk-cache clear");
+    add_domain(184, 4);
+    add_rid(284, 184, `SK_MODE_S2);
+    add_domain(185, 3);
+    add_rid(285, 185, `SK_MODE_S2);
+    u_mem.lat_min = 2;
+    u_mem.lat_max = 12;
+    race_clear_probes = 0;
+    race_old_taken = 0;
+    race_new_after = 0;
+    race_pend_drops = 0;
+    for (int round = 0; round < 12; round++) begin
+      base = {16'h0, 9'($urandom_range(1, 511)), 9'($urandom_range(1, 511)),
+              9'($urandom_range(1, 511)), 9'h0};
+      for (int n = 0; n < 16; n++) build_family(dom_root[184], 4, base, n);
+      walk_one(284, 0, family_page(base, 0), reads);
+      race_old.delete();
+      for (int n = 0; n < 16; n++) race_old[family_page(base, n)] = expected(284, 0,
+                                                                            family_page(base, n),
+                                                                            reads);
+
+      // a new level-3 table under the root, with new pages below it
+      write_entry(dom_root[184], index_of(base, 4), make_entry(1, 1, 1, 3, new_table()));
+      for (int n = 0; n < 16; n++) build_family(dom_root[184], 4, base, n);
+
+      race_armed = 1;
+      race_window_seen = 0;
+      race_closed = 0;
+      issue_gap_pct = 0;
+      for (int n = 1; n < 16; n++) begin
+        push_req(284, 0, family_page(base, n));
+        if (n % 3 == 0) push_req(285, 0, random_vpn(3));
+      end
+      repeat (round) @(posedge clk);
+      invalidate(`SK_INV_PAGES, 0, 1 + round % 3, 184, 1);
+      for (int n = 0; n < 16; n++) push_req(284, 0, family_page(base, n));
+      wait_idle(20000, "clear race");
+      race_armed = 0;
+      race_old.delete();
+    end
+
+    // the window opens while the walk-cache fill from a root decode waits to be written, and
+    // the root entry changed after the walk read it
+    for (int round = 0; round < 6; round++) begin
+      base = {16'h0, 9'($urandom_range(1, 511)), 9'($urandom_range(1, 511)),
+              9'($urandom_range(1, 511)), 9'h0};
+      build_family(dom_root[184], 4, base, 0);
+      invalidate(`SK_INV_PAGES, 0, 1, 184, 1);
+      race_old.delete();
+      race_old[base] = expected(284, 0, base, reads);
+      race_armed = 1;
+      race_window_seen = 0;
+      race_closed = 0;
+      push_req(284, 0, base);
+      do @(posedge clk); while (!dut.u_engine.e2_fill_reg);
+      write_entry(dom_root[184], index_of(base, 4), make_entry(1, 1, 1, 3, new_table()));
+      build_family(dom_root[184], 4, base, 0);
+      invalidate(`SK_INV_PAGES, 0, 1, 184, 1, 1);
+      wait_idle(20000, "clear with a pending fill");
+      race_armed = 0;
+      race_old.delete();
+      walk_one(284, 0, base, reads);
+    end
+
+    $display("clear race: %0d probes during clears, %0d old answers, %0d checked new, %0d fills dropped",
+             race_clear_probes, race_old_taken, race_new_after, race_pend_drops);
+    if (race_clear_probes == 0) fail("no walk probed the walk cache during a clear");
+    if (race_old_taken == 0) fail("no request took the old tables before a window closed");
+    if (race_new_after == 0) fail("no request came after a window closed");
+    if (race_pend_drops == 0) fail("no window opened on a pending walk-cache fill");
     u_mem.lat_min = 2;
     u_mem.lat_max = 30;
   endtask
@@ -1344,6 +1595,8 @@ module tb_ptw;
     phase_random(600);
     phase_change();
     phase_stale_fill();
+    phase_domain_clear();
+    phase_clear_race();
     phase_many_rids();
     phase_reset();
 
