@@ -80,7 +80,8 @@ module sk_csr_sva (
     input logic [     `SK_IRQ_W-1:0] cfg_irq_clr,
     input logic                      cfg_ovf_clr,
     input logic                      cfg_err_clr,
-    input logic                      cfg_drop_clr
+    input logic                      cfg_drop_clr,
+    input logic                      st_axi_unexpected
 );
 
   localparam int PtwCap = 8;
@@ -271,10 +272,51 @@ module sk_csr_sva (
       ptw_out <= PtwCap && ctx_out <= CtxCap && cmd_rd_out <= CmdCap &&
       cmd_wr_out <= CmdCap && evt_out <= EvtCap);
 
-  // beats and responses are passed on unchanged
+  // bursts outstanding on each id, from the address handshake on the port to the last
+  // beat or the write response
+  localparam int Ids = 1 << `SK_AXI_ID_W;
+
+  int rd_open[Ids];
+  int wr_open[Ids];
+
+  wire r_expected = rd_open[m_axi_rid] != 0;
+  wire b_expected = wr_open[m_axi_bid] != 0;
+  wire r_taken = m_axi_rvalid && m_axi_rready;
+  wire b_taken = m_axi_bvalid && m_axi_bready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < Ids; i++) begin
+        rd_open[i] <= 0;
+        wr_open[i] <= 0;
+      end
+    end else begin
+      for (int i = 0; i < Ids; i++) begin
+        rd_open[i] <= rd_open[i] + int'(m_axi_arvalid && m_axi_arready && m_axi_arid == i) -
+            int'(r_taken && r_expected && m_axi_rlast && m_axi_rid == i);
+        wr_open[i] <= wr_open[i] + int'(m_axi_awvalid && m_axi_awready && m_axi_awid == i) -
+            int'(b_taken && b_expected && m_axi_bid == i);
+      end
+    end
+  end
+
+  // a beat or response of an id with nothing outstanding is dropped and only marks the status
+  a_read_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_taken && !r_expected |=> !mr_valid && st_axi_unexpected);
+
+  a_write_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_taken && !b_expected |=> !mb_valid && st_axi_unexpected);
+
+  a_unexpected_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      st_axi_unexpected |-> $past(r_taken && !r_expected || b_taken && !b_expected));
+
+  // the others are passed on unchanged
   a_read_broadcast :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_rvalid && m_axi_rready |=> mr_valid && mr_id == $past(
+      r_taken && r_expected |=> mr_valid && mr_id == $past(
       m_axi_rid
   ) && mr_data == $past(
       m_axi_rdata
@@ -286,7 +328,7 @@ module sk_csr_sva (
 
   a_write_broadcast :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_bvalid && m_axi_bready |=> mb_valid && mb_id == $past(
+      b_taken && b_expected |=> mb_valid && mb_id == $past(
       m_axi_bid
   ) && mb_resp == $past(
       m_axi_bresp
@@ -298,6 +340,10 @@ module sk_csr_sva (
   cover property (@(posedge clk) evt_out == EvtCap);
   c_w_with_aw :
   cover property (@(posedge clk) m_axi_wvalid && m_axi_wready && m_axi_awvalid && m_axi_awready);
+  c_read_dropped :
+  cover property (@(posedge clk) r_taken && !r_expected);
+  c_write_dropped :
+  cover property (@(posedge clk) b_taken && !b_expected);
 
 endmodule
 
@@ -334,11 +380,34 @@ module sk_csr_credit_sva #(
   a_cap :
   assert property (@(posedge clk) disable iff (!rst_n) count <= CAP);
 
+  // only responses of outstanding bursts return credit, so the count never underflows
   a_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) give && !take |-> count != 0);
 
   a_no_take_at_cap :
   assert property (@(posedge clk) disable iff (!rst_n) take && !give |-> count < CAP);
+
+endmodule
+
+module sk_csr_open_sva #(
+    parameter int CAP   = 1,
+    parameter int CNT_W = 1
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             issue,
+    input logic             retire,
+    input logic [CNT_W-1:0] count
+);
+
+  a_open_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) count <= CAP);
+
+  a_open_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) retire && !issue |-> count != 0);
+
+  a_open_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) issue && !retire |-> count < CAP);
 
 endmodule
 
@@ -372,6 +441,17 @@ bind sk_csr_credit sk_csr_credit_sva #(
     .take (take),
     .give (give),
     .count(count_reg)
+);
+
+bind sk_csr_open sk_csr_open_sva #(
+    .CAP  (CAP),
+    .CNT_W(CNT_W)
+) u_sk_csr_open_sva (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .issue (issue),
+    .retire(retire),
+    .count (count_reg)
 );
 
 bind sk_csr_rr sk_csr_rr_sva #(

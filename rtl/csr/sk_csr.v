@@ -121,6 +121,8 @@ module sk_csr (
   wire unused_pprot = |s_apb_pprot;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  wire st_axi_unexpected;
+
   sk_csr_regs u_regs (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -169,7 +171,8 @@ module sk_csr (
       .st_irq_status     (st_irq_status),
       .st_evt_overflow   (st_evt_overflow),
       .st_evt_error      (st_evt_error),
-      .st_drop_count     (st_drop_count)
+      .st_drop_count     (st_drop_count),
+      .st_axi_unexpected (st_axi_unexpected)
   );
 
   sk_csr_axi u_axi (
@@ -238,7 +241,8 @@ module sk_csr (
       .mr_last      (mr_last),
       .mb_valid     (mb_valid),
       .mb_id        (mb_id),
-      .mb_resp      (mb_resp)
+      .mb_resp      (mb_resp),
+      .st_unexpected(st_axi_unexpected)
   );
 
 endmodule

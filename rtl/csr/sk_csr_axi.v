@@ -66,7 +66,8 @@ module sk_csr_axi (
     output wire                      mr_last,
     output wire                      mb_valid,
     output wire [  `SK_AXI_ID_W-1:0] mb_id,
-    output wire [               1:0] mb_resp
+    output wire [               1:0] mb_resp,
+    output wire                      st_unexpected
 );
 
   // outstanding transactions allowed per source
@@ -90,6 +91,8 @@ module sk_csr_axi (
   localparam WR_SRCS = 2;
   localparam WR_CMD = 0;
   localparam WR_EVT = 1;
+
+  localparam IDS = 1 << `SK_AXI_ID_W;
 
   localparam AR_W = `SK_AXI_ID_W + `SK_AXI_ADDR_W + LEN_W;
   localparam AW_W = `SK_AXI_ID_W + `SK_AXI_ADDR_W;
@@ -122,6 +125,13 @@ module sk_csr_axi (
   wire                      r_beat = m_axi_rvalid && run_reg;
   wire                      b_beat = m_axi_bvalid && run_reg;
 
+  // a beat or response is passed on only when its id has a burst outstanding
+  wire [           IDS-1:0] rd_open;
+  wire [           IDS-1:0] wr_open;
+  wire                      r_take = r_beat && rd_open[m_axi_rid];
+  wire                      b_take = b_beat && wr_open[m_axi_bid];
+  reg                       unexpected_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       mr_valid_reg <= 1'b0;
@@ -131,15 +141,17 @@ module sk_csr_axi (
       mb_valid_reg <= 1'b0;
       mb_id_reg    <= {`SK_AXI_ID_W{1'b0}};
       mb_resp_reg  <= `SK_AXI_RESP_OKAY;
+      unexpected_reg <= 1'b0;
     end else begin
-      mr_valid_reg <= r_beat;
-      mb_valid_reg <= b_beat;
-      if (r_beat) begin
+      mr_valid_reg   <= r_take;
+      mb_valid_reg   <= b_take;
+      unexpected_reg <= (r_beat && !r_take) || (b_beat && !b_take);
+      if (r_take) begin
         mr_id_reg   <= m_axi_rid;
         mr_resp_reg <= m_axi_rresp;
         mr_last_reg <= m_axi_rlast;
       end
-      if (b_beat) begin
+      if (b_take) begin
         mb_id_reg   <= m_axi_bid;
         mb_resp_reg <= m_axi_bresp;
       end
@@ -147,7 +159,7 @@ module sk_csr_axi (
   end
 
   always @(posedge clk) begin
-    if (r_beat) begin
+    if (r_take) begin
       mr_data_reg <= m_axi_rdata;
     end
   end
@@ -160,6 +172,50 @@ module sk_csr_axi (
   assign mb_valid = mb_valid_reg;
   assign mb_id    = mb_id_reg;
   assign mb_resp  = mb_resp_reg;
+
+  assign st_unexpected = unexpected_reg;
+
+  // bursts outstanding per id, from the address handshake on the port to the last
+  // beat or the write response
+  wire ar_taken = m_axi_arvalid && m_axi_arready;
+  wire aw_taken = m_axi_awvalid && m_axi_awready;
+  wire r_done = r_take && m_axi_rlast;
+
+  genvar id;
+  generate
+    for (id = 0; id < IDS; id = id + 1) begin : g_open
+      if (id <= `SK_AXI_ID_CMD_RD) begin : g_read
+        localparam CAP = (id < `SK_AXI_ID_CTX_BASE) ? PTW_CAP :
+            (id < `SK_AXI_ID_CMD_RD) ? CTX_CAP : CMD_RD_CAP;
+
+        sk_csr_open #(
+            .CAP(CAP)
+        ) u_open (
+            .clk   (clk),
+            .rst_n (rst_n),
+            .issue (ar_taken && (m_axi_arid == id)),
+            .retire(r_done && (m_axi_rid == id)),
+            .open  (rd_open[id])
+        );
+
+        assign wr_open[id] = 1'b0;
+      end else begin : g_write
+        localparam CAP = (id == `SK_AXI_ID_CMD_WR) ? CMD_WR_CAP : EVT_CAP;
+
+        sk_csr_open #(
+            .CAP(CAP)
+        ) u_open (
+            .clk   (clk),
+            .rst_n (rst_n),
+            .issue (aw_taken && (m_axi_awid == id)),
+            .retire(b_take && (m_axi_bid == id)),
+            .open  (wr_open[id])
+        );
+
+        assign rd_open[id] = 1'b0;
+      end
+    end
+  endgenerate
 
   // credit returns by id range
   wire read_done = mr_valid_reg && mr_last_reg;

@@ -53,7 +53,8 @@ module sk_csr_regs (
     input  wire [     `SK_IRQ_W-1:0] st_irq_status,
     input  wire                      st_evt_overflow,
     input  wire                      st_evt_error,
-    input  wire [              31:0] st_drop_count
+    input  wire [              31:0] st_drop_count,
+    input  wire                      st_axi_unexpected
 );
 
   localparam DATA_W = `SK_APB_DATA_W;
@@ -99,6 +100,7 @@ module sk_csr_regs (
   reg [    `SK_REASON_W-1:0] contain_thresh_reg;
   reg [`SK_PA_W-1:MSI_SHIFT] msi_addr_reg;
   reg [                31:0] msi_data_reg;
+  reg                        axi_unexpected_reg;
 
 
   // read view of the addressed register
@@ -113,10 +115,11 @@ module sk_csr_regs (
       `SK_REG_VERSION: read_data = `SK_VERSION_VALUE;
       `SK_REG_CTRL: read_data[CTRL_W-1:0] = ctrl_reg;
       `SK_REG_STATUS: begin
-        read_data[`SK_STATUS_CMD_HALTED]   = st_cmd_halted;
-        read_data[`SK_STATUS_EVT_OVERFLOW] = st_evt_overflow;
-        read_data[`SK_STATUS_EVT_ERROR]    = st_evt_error;
-        read_data[`SK_STATUS_CMD_BUSY]     = st_cmd_busy;
+        read_data[`SK_STATUS_CMD_HALTED]     = st_cmd_halted;
+        read_data[`SK_STATUS_EVT_OVERFLOW]   = st_evt_overflow;
+        read_data[`SK_STATUS_EVT_ERROR]      = st_evt_error;
+        read_data[`SK_STATUS_CMD_BUSY]       = st_cmd_busy;
+        read_data[`SK_STATUS_AXI_UNEXPECTED] = axi_unexpected_reg;
       end
       `SK_REG_IRQ_STATUS: read_data[`SK_IRQ_W-1:0] = st_irq_status;
       `SK_REG_IRQ_ENABLE: read_data[`SK_IRQ_W-1:0] = irq_en_reg;
@@ -304,5 +307,19 @@ module sk_csr_regs (
   assign cfg_evt_head       = {evt_head_reg, {OFF_SHIFT{1'b0}}};
   assign cfg_msi_addr       = {msi_addr_reg, {MSI_SHIFT{1'b0}}};
   assign cfg_msi_data       = msi_data_reg;
+
+  // memory-port protocol status, where a new event wins over a clear in the same cycle
+  wire unexpected_clr = write_status && s_apb_pwdata[`SK_STATUS_AXI_UNEXPECTED] &&
+      strb_mask[`SK_STATUS_AXI_UNEXPECTED];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      axi_unexpected_reg <= 1'b0;
+    end else if (st_axi_unexpected) begin
+      axi_unexpected_reg <= 1'b1;
+    end else if (unexpected_clr) begin
+      axi_unexpected_reg <= 1'b0;
+    end
+  end
 
 endmodule

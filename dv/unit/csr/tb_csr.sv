@@ -277,6 +277,17 @@ module tb_csr;
   logic [49:0] m_msi_addr;
   logic [31:0] m_msi_data;
 
+  // AXI_UNEXPECTED follows a dropped response within a few cycles, and a clear that
+  // meets one in that time leaves it unknown until the next event
+  localparam int StrayWindow = 4;
+  bit m_unexp;
+  bit m_unexp_known;
+  longint stray_at;
+
+  function automatic bit unexp_loose();
+    return !m_unexp_known || (cycle - stray_at <= StrayWindow);
+  endfunction
+
   // expected pulses: kinds 0 halt, 1 overflow, 2 error, 3 drop, 4-7 irq causes,
   // 8 command head write, 9 event tail write
   localparam int PulseKinds = 10;
@@ -317,6 +328,9 @@ module tb_csr;
     m_thresh = ContainThreshReset;
     m_msi_addr = '0;
     m_msi_data = '0;
+    m_unexp = 1'b0;
+    m_unexp_known = 1'b1;
+    stray_at = -1000;
     for (int k = 0; k < PulseKinds; k++) begin
       pulse_q[k].delete();
     end
@@ -330,7 +344,8 @@ module tb_csr;
       `SK_REG_ID: d = IdValue;
       `SK_REG_VERSION: d = VersionValue;
       `SK_REG_CTRL: d[3:0] = m_ctrl;
-      `SK_REG_STATUS: d[3:0] = {st_cmd_busy, st_evt_error, st_evt_overflow, st_cmd_halted};
+      `SK_REG_STATUS:
+      d[4:0] = {m_unexp, st_cmd_busy, st_evt_error, st_evt_overflow, st_cmd_halted};
       `SK_REG_IRQ_STATUS: d[3:0] = st_irq_status;
       `SK_REG_IRQ_ENABLE: d[3:0] = m_irq_en;
       `SK_REG_DT_BASE_LO: d[31:12] = m_dt_base[19:0];
@@ -382,6 +397,14 @@ module tb_csr;
         if (ones[0]) expect_pulse(0, '0);
         if (ones[1]) expect_pulse(1, '0);
         if (ones[2]) expect_pulse(2, '0);
+        if (ones[`SK_STATUS_AXI_UNEXPECTED]) begin
+          if (cycle - stray_at <= StrayWindow) begin
+            m_unexp_known = 1'b0;
+          end else begin
+            m_unexp = 1'b0;
+            m_unexp_known = 1'b1;
+          end
+        end
       end
       `SK_REG_IRQ_STATUS: begin
         for (int k = 0; k < 4; k++) begin
@@ -511,6 +534,9 @@ module tb_csr;
     do @(posedge clk); while (!pready);
     expect_eq($sformatf("pslverr at %h", a), pslverr, want[32]);
     if (!write && !want[32]) begin
+      if (a == `SK_REG_STATUS && unexp_loose()) begin
+        want[`SK_STATUS_AXI_UNEXPECTED] = prdata[`SK_STATUS_AXI_UNEXPECTED];
+      end
       expect_eq($sformatf("read of %h", a), prdata, want[31:0]);
     end
     if (write) begin
@@ -785,6 +811,20 @@ module tb_csr;
   int err_rate = 10;
   int resp_gap = 25;
 
+  // responses whose id has nothing outstanding, queued by a test or drawn at random
+  typedef struct {
+    bit read;
+    logic [3:0] id;
+    bit last;
+  } stray_t;
+
+  int stray_pct = 0;
+  stray_t stray_q[$];
+  bit r_stray = 1'b0;
+  bit b_stray = 1'b0;
+  int strays_read = 0;
+  int strays_write = 0;
+
   typedef struct {
     int beats;
     longint ready_at;
@@ -815,6 +855,43 @@ module tb_csr;
     return $urandom_range(0, 1) ? `SK_AXI_RESP_SLVERR : `SK_AXI_RESP_DECERR;
   endfunction
 
+  function automatic bit read_idle(input int id);
+    return rd_pend[id].size() == 0;
+  endfunction
+
+  function automatic bit write_idle(input int id);
+    foreach (b_pend[i]) if (b_pend[i].id == id) return 0;
+    foreach (w_expect_q[i]) if (w_expect_q[i].id == id) return 0;
+    return 1;
+  endfunction
+
+  function automatic int idle_id(input bit read);
+    int ids[$];
+    for (int i = 0; i < Ids; i++) begin
+      if (read ? read_idle(i) : write_idle(i)) ids.push_back(i);
+    end
+    if (ids.size() == 0) return -1;
+    return ids[$urandom_range(0, ids.size()-1)];
+  endfunction
+
+  function automatic bit take_stray(input bit read, output logic [3:0] id, output bit last);
+    int pick;
+    foreach (stray_q[i]) begin
+      if (stray_q[i].read == read) begin
+        id = stray_q[i].id;
+        last = stray_q[i].last;
+        stray_q.delete(i);
+        return 1;
+      end
+    end
+    if ($urandom_range(1, 100) > stray_pct) return 0;
+    pick = idle_id(read);
+    if (pick < 0) return 0;
+    id = 4'(pick);
+    last = 1'($urandom());
+    return 1;
+  endfunction
+
   // memory drives at the negative edge and holds valid until the handshake
   int r_taken = 0;
   int r_taken_seen = 0;
@@ -824,6 +901,7 @@ module tb_csr;
   always @(negedge clk) begin
     int ready_ids[$];
     int pick;
+    bit b_last_unused;
     if (r_taken != r_taken_seen) rvalid = 1'b0;
     if (b_taken != b_taken_seen) bvalid = 1'b0;
     r_taken_seen = r_taken;
@@ -839,7 +917,13 @@ module tb_csr;
       awready = $urandom_range(1, 100) > aw_stall;
       wready  = $urandom_range(1, 100) > w_stall;
 
-      if (!rvalid) begin
+      if (!rvalid && take_stray(1'b1, rid, rlast)) begin
+        rvalid  = 1'b1;
+        r_stray = 1'b1;
+        rdata   = {$urandom(), $urandom(), $urandom(), $urandom()};
+        rresp   = random_resp();
+      end else if (!rvalid) begin
+        r_stray = 1'b0;
         ready_ids.delete();
         for (int i = 0; i < Ids; i++) begin
           if (rd_pend[i].size() != 0 && rd_pend[i][0].ready_at <= cycle) ready_ids.push_back(i);
@@ -854,7 +938,12 @@ module tb_csr;
         end
       end
 
-      if (!bvalid) begin
+      if (!bvalid && take_stray(1'b0, bid, b_last_unused)) begin
+        bvalid  = 1'b1;
+        b_stray = 1'b1;
+        bresp   = random_resp();
+      end else if (!bvalid) begin
+        b_stray = 1'b0;
         pick = -1;
         foreach (b_pend[i]) begin
           if (pick < 0 && b_pend[i].ready_at <= cycle) begin
@@ -1034,7 +1123,14 @@ module tb_csr;
       end
 
       // memory responses, passed on to the sources
-      if (rvalid && rready) begin
+      if (rvalid && rready && r_stray) begin
+        // dropped, and only the status bit records it
+        strays_read++;
+        stray_at = cycle;
+        m_unexp = 1'b1;
+        m_unexp_known = 1'b1;
+        r_taken++;
+      end else if (rvalid && rready) begin
         bt.id   = rid;
         bt.data = rdata;
         bt.resp = rresp;
@@ -1044,7 +1140,13 @@ module tb_csr;
         if (rd_pend[rid][0].beats == 0) void'(rd_pend[rid].pop_front());
         r_taken++;
       end
-      if (bvalid && bready) begin
+      if (bvalid && bready && b_stray) begin
+        strays_write++;
+        stray_at = cycle;
+        m_unexp = 1'b1;
+        m_unexp_known = 1'b1;
+        b_taken++;
+      end else if (bvalid && bready) begin
         bt.id   = bid;
         bt.data = '0;
         bt.resp = bresp;
@@ -1096,6 +1198,53 @@ module tb_csr;
       end
     end
   end
+
+  task automatic inject_stray(input bit read, input int id, input bit last = 1'b1);
+    stray_t st;
+    st.read = read;
+    st.id = 4'(id);
+    st.last = last;
+    stray_q.push_back(st);
+    while (stray_q.size() != 0) @(negedge clk);
+  endtask
+
+  // stray responses on a quiet port: walker, context, command and write ids, a read beat
+  // on a write id and a write response on a read id
+  task automatic test_stray_responses();
+    stray_t cases[$] = '{
+        '{1'b1, 4'd3, 1'b1},
+        '{1'b1, 4'd9, 1'b0},
+        '{1'b1, 4'd12, 1'b1},
+        '{1'b1, 4'd14, 1'b1},
+        '{1'b0, 4'd13, 1'b1},
+        '{1'b0, 4'd15, 1'b1},
+        '{1'b0, 4'd0, 1'b1}
+    };
+    int taken;
+    apb_read(`SK_REG_STATUS);
+    foreach (cases[i]) begin
+      taken = strays_read + strays_write;
+      inject_stray(cases[i].read, cases[i].id, cases[i].last);
+      repeat (StrayWindow + 2) @(negedge clk);
+      expect_eq("stray response taken", strays_read + strays_write, taken + 1);
+      expect_eq("status bit known after a stray", unexp_loose(), 1'b0);
+      apb_read(`SK_REG_STATUS);
+      // only a one with its byte strobe clears the bit
+      apb_write(`SK_REG_STATUS, 32'h0000_0010, 4'hE);
+      apb_read(`SK_REG_STATUS);
+      apb_write(`SK_REG_STATUS, 32'h0000_000F);
+      apb_read(`SK_REG_STATUS);
+      apb_write(`SK_REG_STATUS, 32'h0000_0010, 4'h1);
+      apb_read(`SK_REG_STATUS);
+    end
+    // two in a row, then a clear of every bit
+    inject_stray(1'b1, 5);
+    inject_stray(1'b0, 14);
+    repeat (StrayWindow + 2) @(negedge clk);
+    apb_read(`SK_REG_STATUS);
+    apb_write(`SK_REG_STATUS, 32'hFFFF_FFFF);
+    apb_read(`SK_REG_STATUS);
+  endtask
 
   // traffic phases
 
@@ -1164,9 +1313,11 @@ module tb_csr;
     test_ring_interlocks();
     test_side_effects();
     test_slverr();
+    test_stray_responses();
     $display("tb_csr: register tests done, %0d checks", checks);
 
-    // light traffic with register accesses beside it
+    // light traffic with register accesses and stray responses beside it
+    stray_pct = 3;
     set_rates(30, 20, 10, 10, 10);
     fork
       run_traffic(3000);
@@ -1206,6 +1357,7 @@ module tb_csr;
       test_random_registers(1200);
     join
     drain();
+    stray_pct = 0;
 
     // fast memory, no stalls
     lat_min  = 0;
@@ -1239,6 +1391,9 @@ module tb_csr;
       $display("tb_csr: source %0d granted %0d times, at most %0d outstanding", s, src_grants[s],
                src_max_out[s]);
     end
+    $display("tb_csr: %0d stray read beats and %0d stray write responses dropped", strays_read,
+             strays_write);
+    expect_eq("stray responses under traffic", strays_read > 40 && strays_write > 40, 1'b1);
     $display("tb_csr: %0d checks, %0d errors", checks, errors);
     if (errors == 0) $display("1 passed, 0 failed");
     else $display("0 passed, 1 failed");
