@@ -47,7 +47,7 @@ Units
      - Event queue, ring pointers, interrupt state.
    * - ``sk_csr``
      - APB4 registers and the AXI4 arbiter with per-source credits.
-     - Registers, credits, skid buffers.
+     - Registers, credits, outstanding bursts per AXI ID, skid buffers.
 
 Shared widths, entry layouts, opcodes, event codes and register offsets are
 defined once in ``rtl/sk_defs.vh``. Units talk through the valid/ready and
@@ -266,25 +266,45 @@ and the kind (s1, s2) given by the mode. Invalidations are exact where that
 is cheap and conservative elsewhere:
 
 - Invalidate pages for stage 1 clears entries of the domain with s1 = 1 that
-  overlap the range, for one PASID or all.
+  overlap the range, for one PASID or all, and the stage-1 walk-cache
+  entries of the domain.
 - Invalidate pages for stage 2 clears stage-2-only entries that overlap the
   range and every nested entry of the domain, because a nested entry does not
-  keep its guest physical address. It also clears every PASID context of the
-  domain, because those hold stage-1 roots translated through stage 2.
-- Both clear every walk-cache entry of the domain.
+  keep its guest physical address. It also clears every PASID context and
+  every walk-cache entry of the domain, because those hold stage-1 roots and
+  next-table addresses translated through stage 2.
 - Invalidate device entry clears the device entry, every PASID context of
   the RID and its containment bit.
+
+Walk-cache entries of other domains are never cleared, so one guest's
+invalidations cost the other guests no table reads.
 
 The micro-TLB clears every matching entry in one cycle. The IOTLB is scanned
 set by set, only the sets that the range can touch for the domain, or every
 set when the range is larger than the array.
+
+The walk cache keeps the domain and stage of each entry in flops beside its
+valid bit, 17 bits for each of the 256 entries, written with the entry. In
+the cycle in which a window of invalidate pages opens, ``sk_ptw`` registers
+the command's domain and stage. In each of the next four cycles it compares
+one group of 64 entries with them and clears the valid bits that match, and
+it reports done in the cycle after the fourth group. The groups keep the
+logic of a cycle to 64 comparators behind a four-way select. The clear uses
+neither the walk-cache RAM nor a step of the engine, so walks go on at one
+step a cycle while it runs. A walker that probes during the window is stale,
+so a hit on an entry not yet cleared reaches only requests that were in
+flight during the invalidation. Walk-cache fills are not written while the
+window is open, and a fill that waits for a free RAM cycle when the window
+opens is dropped, because it could land in a group that has already been
+compared.
 
 Stale marks
 ~~~~~~~~~~~
 
 An invalidation window opens when ``sk_cmd`` starts applying an invalidation
 (``inv_valid`` rises) and closes when every unit has reported done, which for
-``sk_tlb`` is when its last scan step has left the pipeline. A fill carrier
+``sk_tlb`` is when its last scan step has left the pipeline and for
+``sk_ptw`` when its walk-cache clear has finished. A fill carrier
 that is active in any cycle of the window becomes stale. The carriers are:
 
 - each walker, including one that has delivered and still waits for its
@@ -397,6 +417,16 @@ the beats of its own IDs without back-pressure, so ``rready`` and ``bready``
 are always high. Write data is offered only after its address has been
 accepted. Address and data channels pass through skid buffers so that every
 AXI output is a flop.
+
+``sk_csr`` also counts the bursts outstanding on each AXI ID, from the address
+handshake on ``m_axi`` to the last read beat or the write response, each count
+as wide as its source's credits need. A read beat or write response whose ID
+has nothing outstanding breaks the protocol. It is taken, since ``rready`` and
+``bready`` stay high, but it is not broadcast and returns no credit, so no
+source sees it and no credit count can underflow. It sets
+``STATUS.AXI_UNEXPECTED`` through a registered pulse. The check selects the
+count of the incoming ID ahead of the response registers, so the broadcast
+keeps its one-cycle delay.
 
 Flow control and errors
 -----------------------
@@ -687,7 +717,8 @@ Invalidation and fence channels
    * - ``inv_done_ctx``, ``inv_done_tlb``, ``inv_done_ptw``
      - units to ``sk_cmd``
      - One pulse per invalidation when the unit's part is complete. For
-       ``sk_tlb`` that is when the last scan step has left the pipeline.
+       ``sk_tlb`` that is when the last scan step has left the pipeline, and
+       for ``sk_ptw`` when its walk-cache clear has finished.
    * - ``fn_valid``, ``fn_ready``, ``fn_dma``
      - ``sk_cmd`` to ``sk_req``
      - Fence request. ``fn_dma`` selects a DMA fence, otherwise a

@@ -1547,7 +1547,10 @@ Register fields
      - 4
      - AXI_UNEXPECTED
      - Set when a read beat or write response arrives on ``m_axi`` with an
-       ID that has nothing outstanding. Writing 1 clears it.
+       ID that has nothing outstanding. Writing 1 clears it. A read whose
+       setup phase is two or more cycles after the beat or response sees the
+       bit set, and one that arrives during the setup or access phase of the
+       clearing write leaves it set.
    * - ``IRQ_STATUS``
      - 3:0
      - causes
