@@ -310,8 +310,9 @@ module sk_csr_sva (
       b_taken && !b_expected |=> !mb_valid && st_axi_unexpected);
 
   a_unexpected_cause :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      st_axi_unexpected |-> $past(r_taken && !r_expected || b_taken && !b_expected));
+  assert property (@(posedge clk) disable iff (!rst_n) st_axi_unexpected |-> $past(
+      r_taken && !r_expected || b_taken && !b_expected
+  ));
 
   // the others are passed on unchanged
   a_read_broadcast :

@@ -277,15 +277,16 @@ module tb_csr;
   logic [49:0] m_msi_addr;
   logic [31:0] m_msi_data;
 
-  // AXI_UNEXPECTED follows a dropped response within a few cycles, and a clear that
-  // meets one in that time leaves it unknown until the next event
-  localparam int StrayWindow = 4;
+  // a read whose setup phase is two or more cycles after a dropped response sees
+  // AXI_UNEXPECTED, and a response during the setup or access phase of the clearing
+  // write leaves it set
+  localparam int StrayDelay = 2;
   bit m_unexp;
-  bit m_unexp_known;
   longint stray_at;
+  longint setup_at;
 
   function automatic bit unexp_loose();
-    return !m_unexp_known || (cycle - stray_at <= StrayWindow);
+    return cycle - stray_at < StrayDelay;
   endfunction
 
   // expected pulses: kinds 0 halt, 1 overflow, 2 error, 3 drop, 4-7 irq causes,
@@ -329,7 +330,6 @@ module tb_csr;
     m_msi_addr = '0;
     m_msi_data = '0;
     m_unexp = 1'b0;
-    m_unexp_known = 1'b1;
     stray_at = -1000;
     for (int k = 0; k < PulseKinds; k++) begin
       pulse_q[k].delete();
@@ -344,8 +344,7 @@ module tb_csr;
       `SK_REG_ID: d = IdValue;
       `SK_REG_VERSION: d = VersionValue;
       `SK_REG_CTRL: d[3:0] = m_ctrl;
-      `SK_REG_STATUS:
-      d[4:0] = {m_unexp, st_cmd_busy, st_evt_error, st_evt_overflow, st_cmd_halted};
+      `SK_REG_STATUS: d[4:0] = {m_unexp, st_cmd_busy, st_evt_error, st_evt_overflow, st_cmd_halted};
       `SK_REG_IRQ_STATUS: d[3:0] = st_irq_status;
       `SK_REG_IRQ_ENABLE: d[3:0] = m_irq_en;
       `SK_REG_DT_BASE_LO: d[31:12] = m_dt_base[19:0];
@@ -397,14 +396,7 @@ module tb_csr;
         if (ones[0]) expect_pulse(0, '0);
         if (ones[1]) expect_pulse(1, '0);
         if (ones[2]) expect_pulse(2, '0);
-        if (ones[`SK_STATUS_AXI_UNEXPECTED]) begin
-          if (cycle - stray_at <= StrayWindow) begin
-            m_unexp_known = 1'b0;
-          end else begin
-            m_unexp = 1'b0;
-            m_unexp_known = 1'b1;
-          end
-        end
+        if (ones[`SK_STATUS_AXI_UNEXPECTED] && stray_at < setup_at) m_unexp = 1'b0;
       end
       `SK_REG_IRQ_STATUS: begin
         for (int k = 0; k < 4; k++) begin
@@ -521,6 +513,7 @@ module tb_csr;
                           input logic [3:0] strb);
     logic [32:0] want;
     check_config();
+    setup_at = cycle;
     want = model_read(a);
     psel = 1'b1;
     penable = 1'b0;
@@ -878,7 +871,7 @@ module tb_csr;
     int pick;
     foreach (stray_q[i]) begin
       if (stray_q[i].read == read) begin
-        id = stray_q[i].id;
+        id   = stray_q[i].id;
         last = stray_q[i].last;
         stray_q.delete(i);
         return 1;
@@ -887,7 +880,7 @@ module tb_csr;
     if ($urandom_range(1, 100) > stray_pct) return 0;
     pick = idle_id(read);
     if (pick < 0) return 0;
-    id = 4'(pick);
+    id   = 4'(pick);
     last = 1'($urandom());
     return 1;
   endfunction
@@ -1127,8 +1120,7 @@ module tb_csr;
         // dropped, and only the status bit records it
         strays_read++;
         stray_at = cycle;
-        m_unexp = 1'b1;
-        m_unexp_known = 1'b1;
+        m_unexp  = 1'b1;
         r_taken++;
       end else if (rvalid && rready) begin
         bt.id   = rid;
@@ -1143,8 +1135,7 @@ module tb_csr;
       if (bvalid && bready && b_stray) begin
         strays_write++;
         stray_at = cycle;
-        m_unexp = 1'b1;
-        m_unexp_known = 1'b1;
+        m_unexp  = 1'b1;
         b_taken++;
       end else if (bvalid && bready) begin
         bt.id   = bid;
@@ -1202,14 +1193,14 @@ module tb_csr;
   task automatic inject_stray(input bit read, input int id, input bit last = 1'b1);
     stray_t st;
     st.read = read;
-    st.id = 4'(id);
+    st.id   = 4'(id);
     st.last = last;
     stray_q.push_back(st);
     while (stray_q.size() != 0) @(negedge clk);
   endtask
 
-  // stray responses on a quiet port: walker, context, command and write ids, a read beat
-  // on a write id and a write response on a read id
+  // stray responses on a quiet port, on walker, context, command and write ids, with a
+  // read beat on a write id and a write response on a read id
   task automatic test_stray_responses();
     stray_t cases[$] = '{
         '{1'b1, 4'd3, 1'b1},
@@ -1225,7 +1216,7 @@ module tb_csr;
     foreach (cases[i]) begin
       taken = strays_read + strays_write;
       inject_stray(cases[i].read, cases[i].id, cases[i].last);
-      repeat (StrayWindow + 2) @(negedge clk);
+      repeat (StrayDelay) @(negedge clk);
       expect_eq("stray response taken", strays_read + strays_write, taken + 1);
       expect_eq("status bit known after a stray", unexp_loose(), 1'b0);
       apb_read(`SK_REG_STATUS);
@@ -1237,10 +1228,20 @@ module tb_csr;
       apb_write(`SK_REG_STATUS, 32'h0000_0010, 4'h1);
       apb_read(`SK_REG_STATUS);
     end
+    // strays from two cycles before the setup phase of a clearing write to its access phase
+    for (int lead = 0; lead < 4; lead++) begin
+      apb_write(`SK_REG_STATUS, 32'h0000_0010);
+      stray_q.push_back('{1'b1, 4'd6, 1'b1});
+      repeat (lead) @(negedge clk);
+      apb_write(`SK_REG_STATUS, 32'h0000_0010);
+      repeat (StrayDelay) @(negedge clk);
+      apb_read(`SK_REG_STATUS);
+    end
+
     // two in a row, then a clear of every bit
     inject_stray(1'b1, 5);
     inject_stray(1'b0, 14);
-    repeat (StrayWindow + 2) @(negedge clk);
+    repeat (StrayDelay) @(negedge clk);
     apb_read(`SK_REG_STATUS);
     apb_write(`SK_REG_STATUS, 32'hFFFF_FFFF);
     apb_read(`SK_REG_STATUS);
@@ -1360,12 +1361,12 @@ module tb_csr;
     stray_pct = 0;
 
     // fast memory, no stalls
-    lat_min  = 0;
-    lat_max  = 2;
-    ar_stall = 0;
-    aw_stall = 0;
-    w_stall  = 0;
-    err_rate = 30;
+    lat_min   = 0;
+    lat_max   = 2;
+    ar_stall  = 0;
+    aw_stall  = 0;
+    w_stall   = 0;
+    err_rate  = 30;
     set_rates(100, 100, 100, 100, 100);
     run_traffic(3000);
     drain();
