@@ -2030,6 +2030,7 @@ task automatic run_test(string name);
     "fence_epoch_full": test_fence_epoch_full();
     "walker_rid_limit": test_walker_rid_limit();
     "reset_during_command": test_reset_during_command();
+    "walker_contention_random": test_walker_contention_random();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

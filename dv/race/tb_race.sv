@@ -273,6 +273,7 @@ module tb_race;
   `include "race_tasks.svh"
   `include "race_pipeline.svh"
   `include "race_rules.svh"
+  `include "race_walkers.svh"
   `include "race_tests.svh"
 
   string test_name;
