@@ -285,6 +285,7 @@ module tb_sys;
   `include "sys_fault.svh"
   `include "sys_perf.svh"
   `include "sys_reset.svh"
+  `include "sys_walk_cache.svh"
 
   string test_name;
   int watchdog_cycles;
@@ -308,6 +309,7 @@ module tb_sys;
       "throughput_all_hit": test_throughput_all_hit();
       "throughput_shared_iova": test_throughput_shared_iova();
       "reset_mid_traffic": test_reset_mid_traffic();
+      "walk_cache_domain_invalidate": test_walk_cache_domain_invalidate();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
