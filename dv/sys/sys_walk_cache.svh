@@ -40,7 +40,7 @@ function automatic void cache_domain_build(int index, bit [15:0] rid);
   d.s2_depth = 4;
   d.pt_ptr = pasid_table;
   d.pt_size = 0;
-  write_device(rid, d);
+  write_dte(rid, d);
   cache_domains[index] = c;
 endfunction
 

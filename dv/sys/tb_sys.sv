@@ -286,6 +286,7 @@ module tb_sys;
   `include "sys_perf.svh"
   `include "sys_reset.svh"
   `include "sys_walk_cache.svh"
+  `include "sys_ats_silent.svh"
 
   string test_name;
   int watchdog_cycles;
@@ -310,6 +311,7 @@ module tb_sys;
       "throughput_shared_iova": test_throughput_shared_iova();
       "reset_mid_traffic": test_reset_mid_traffic();
       "walk_cache_domain_invalidate": test_walk_cache_domain_invalidate();
+      "ats_silent_device": test_ats_silent_device();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
