@@ -131,7 +131,8 @@ always @(posedge clk) begin
         write_data_next++;
       end
     end
-    if (bvalid && bready) begin
+    // a response sent on purpose for nothing outstanding matches no write
+    if (bvalid && bready && !memory.stray_write) begin
       bit found;
       found = 1'b0;
       foreach (axi_writes[i]) begin

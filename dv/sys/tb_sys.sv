@@ -287,6 +287,7 @@ module tb_sys;
   `include "sys_reset.svh"
   `include "sys_walk_cache.svh"
   `include "sys_ats_silent.svh"
+  `include "sys_axi_unexpected.svh"
 
   string test_name;
   int watchdog_cycles;
@@ -312,6 +313,7 @@ module tb_sys;
       "reset_mid_traffic": test_reset_mid_traffic();
       "walk_cache_domain_invalidate": test_walk_cache_domain_invalidate();
       "ats_silent_device": test_ats_silent_device();
+      "axi_unexpected_response": test_axi_unexpected_response();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

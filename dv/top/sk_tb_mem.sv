@@ -59,6 +59,33 @@ module sk_tb_mem (
   int response_id_rr;
   bit [1:0] burst_resp;
 
+  // responses on IDs with nothing outstanding, sent only when a test asks
+  typedef struct {
+    bit write;
+    int id;
+    bit [1:0] resp;
+  } stray_t;
+
+  stray_t strays[$];
+  bit stray_write;
+  bit stray_read;
+  int strays_sent;
+
+  function automatic void send_stray(bit write, int id, bit [1:0] resp);
+    strays.push_back('{write, id, resp});
+  endfunction
+
+  function automatic bit write_idle(int id);
+    if (response_queue[id].size() > 0 || (awvalid && awid == id)) return 1'b0;
+    foreach (write_address[i]) if (write_address[i].id == id) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic bit read_idle(int id);
+    return read_queue[id].size() == 0 && !(read_busy && read_burst.id == id) &&
+        !(arvalid && arid == id);
+  endfunction
+
   function automatic longint due_time();
     return cycle + longint'(urange(mem_latency_min, mem_latency_max));
   endfunction
@@ -102,6 +129,9 @@ module sk_tb_mem (
       rvalid  <= 1'b0;
       bvalid  <= 1'b0;
       rlast   <= 1'b0;
+      stray_write <= 1'b0;
+      stray_read <= 1'b0;
+      strays.delete();
       read_busy = 1'b0;
       foreach (read_queue[i]) read_queue[i].delete();
       foreach (response_queue[i]) response_queue[i].delete();
@@ -172,7 +202,10 @@ module sk_tb_mem (
       end
 
       // write responses, in order per id
-      if (bvalid && bready) bvalid <= 1'b0;
+      if (bvalid && bready) begin
+        bvalid <= 1'b0;
+        stray_write <= 1'b0;
+      end
       if (!bvalid || bready) begin
         bit sent;
         sent = 1'b0;
@@ -191,13 +224,24 @@ module sk_tb_mem (
             end
           end
         end
+        if (!sent && strays.size() > 0 && strays[0].write && write_idle(strays[0].id)) begin
+          bid <= 4'(strays[0].id);
+          bresp <= strays[0].resp;
+          bvalid <= 1'b1;
+          stray_write <= 1'b1;
+          void'(strays.pop_front());
+          strays_sent++;
+        end
       end
 
       // read data, one burst at a time, bursts of different ids in any order
       if (rvalid && rready) begin
         rvalid <= 1'b0;
-        read_beat++;
-        if (read_beat == read_burst.len) read_busy = 1'b0;
+        stray_read <= 1'b0;
+        if (!stray_read) begin
+          read_beat++;
+          if (read_beat == read_burst.len) read_busy = 1'b0;
+        end
       end
       if (!rvalid || rready) begin
         if (!read_busy) begin
@@ -220,6 +264,16 @@ module sk_tb_mem (
           rresp <= sk_ref_pkg::line_error(address) ? `SK_AXI_RESP_SLVERR : `SK_AXI_RESP_OKAY;
           rlast <= (read_beat == read_burst.len - 1);
           rvalid <= 1'b1;
+        end else if (!read_busy && strays.size() > 0 && !strays[0].write &&
+                     read_idle(strays[0].id)) begin
+          rid <= 4'(strays[0].id);
+          rdata <= {$urandom, $urandom, $urandom, $urandom};
+          rresp <= strays[0].resp;
+          rlast <= 1'b1;
+          rvalid <= 1'b1;
+          stray_read <= 1'b1;
+          void'(strays.pop_front());
+          strays_sent++;
         end
       end
     end
