@@ -72,7 +72,8 @@ always @(posedge clk) begin
       contention_open[arid] = contention_reads.size();
       contention_reads.push_back('{int'(arid), araddr[51:4], cycle, -1});
     end
-    if (arvalid && arready && arid >= 8 && arid < 12) contention_context[araddr[51:4]].push_back(cycle);
+    if (arvalid && arready && arid >= 8 && arid < 12)
+      contention_context[araddr[51:4]].push_back(cycle);
     if (rvalid && rready && rlast && rid < 8 && contention_open[rid] >= 0) begin
       contention_reads[contention_open[rid]].r = cycle;
       contention_open[rid] = -1;
@@ -462,7 +463,8 @@ task automatic contention_check();
     rid_walks[contention_chains[walks[w].chain].rid].push_back(w);
   end
   foreach (contention_requests[k])
-    if (contention_requests[k].chain >= 0) chain_requests[contention_requests[k].chain].push_back(k);
+    if (contention_requests[k].chain >= 0)
+      chain_requests[contention_requests[k].chain].push_back(k);
   foreach (contention_requests[k]) begin
     longint from;
     longint to;
@@ -597,7 +599,7 @@ task automatic contention_check();
       if (contention_requests[k].accept < oldest && older < 0) older = k;
     end
     if (older >= 0)
-      fail({$sformatf("walker %0d started a walk of RID %0d at cycle %0d for requests from cycle %0d, ",
+      fail({$sformatf("walker %0d started a walk of RID %0d at cycle %0d for requests from %0d, ",
                       walks[w].walker, contention_chains[walks[w].chain].rid, t1, oldest),
             $sformatf("while older request %0d of RID %0d (accepted at %0d) waited", older,
                       contention_requests[older].rid, contention_requests[older].accept)});
@@ -605,8 +607,9 @@ task automatic contention_check();
 
   $display("FIGURE walker_contention walks %0d, longest %0d reads, waiting requests %0d",
            walks.size(), longest, waiters.size());
-  $display("FIGURE walker_contention limit windows %0d, %0d with three others held, order windows %0d",
-           limit_cases, limit_near, order_cases);
+  $display("FIGURE walker_contention limit windows %0d, %0d with three others held", limit_cases,
+           limit_near);
+  $display("FIGURE walker_contention order windows %0d", order_cases);
   if (limit_cases < 10 || order_cases < 10)
     fail($sformatf("walker checks applied to %0d limit and %0d order windows, fewer than 10",
                    limit_cases, order_cases));
@@ -677,7 +680,8 @@ task automatic test_walker_contention_random();
     end
     foreach (rids[i])
       if (chance(contention_heavy[rids[i]] ? 60 : 40))
-        commands.push_back(cmd_inv_pages(groups[contention_rid_group[rids[i]]].domain, 0, 1, 0, 1, 0, 0));
+        commands.push_back(cmd_inv_pages(groups[contention_rid_group[rids[i]]].domain, 0, 1, 0, 1,
+                                         0, 0));
     contention_add_paths();
     cmd_then_wait(commands);
     if (chance(50)) wait_completions();

@@ -65,7 +65,7 @@ task automatic silent_check(int first_atsi);
         if (atsi_seen[i].rid == SILENT_RID) begin
           due = atsi_seen[i].cycle + SILENT_TIMEOUT;
           if (axi_writes[store].aw_cycle < due)
-            fail($sformatf("completion wait %0d stored at cycle %0d, before the timeout of ITag %0d due at %0d",
+            fail($sformatf("completion wait %0d stored at %0d, before ITag %0d timed out at %0d",
                            c, axi_writes[store].aw_cycle, atsi_seen[i].itag, due));
           due += 2;
         end else due = silent_completion(atsi_seen[i]);
@@ -100,10 +100,10 @@ task automatic silent_check(int first_atsi);
       if (done > ready) ready = done;
     end
     if (silent_commands[c].kind == ANSWER_INVALIDATE) begin
-      $display("FIGURE ats_silent_device ITag %0d of RID %h presented %0d cycles after it could start",
+      $display("FIGURE ats_silent_device ITag %0d of RID %h out %0d cycles after it could start",
                atsi_seen[invalidation].itag, ANSWER_RID, atsi_seen[invalidation].cycle - ready);
       if (atsi_seen[invalidation].cycle > ready + SILENT_TIMEOUT + SILENT_SLACK)
-        fail($sformatf("invalidation of RID %h at cycle %0d, %0d cycles after it could start at %0d",
+        fail($sformatf("invalidation of RID %h at %0d, %0d cycles after it could start at %0d",
                        ANSWER_RID, atsi_seen[invalidation].cycle,
                        atsi_seen[invalidation].cycle - ready, ready));
       if (silent_completion(atsi_seen[invalidation]) < 0)
@@ -123,7 +123,8 @@ task automatic silent_check(int first_atsi);
     int outstanding;
     int expected;
     for (int k = first_atsi; k < i; k++)
-      if (atsi_seen[k].itag == atsi_seen[i].itag && silent_busy_until(atsi_seen[k]) >= atsi_seen[i].first_valid)
+      if (atsi_seen[k].itag == atsi_seen[i].itag &&
+          silent_busy_until(atsi_seen[k]) >= atsi_seen[i].first_valid)
         fail($sformatf("ITag %0d presented at cycle %0d while busy until %0d from cycle %0d",
                        atsi_seen[i].itag, atsi_seen[i].cycle, silent_busy_until(atsi_seen[k]),
                        atsi_seen[k].cycle));
@@ -132,7 +133,8 @@ task automatic silent_check(int first_atsi);
       bit busy;
       busy = 1'b0;
       for (int k = first_atsi; k < i; k++)
-        if (atsi_seen[k].itag == expected && silent_busy_until(atsi_seen[k]) >= atsi_seen[i].first_valid - SILENT_SLACK)
+        if (atsi_seen[k].itag == expected &&
+            silent_busy_until(atsi_seen[k]) >= atsi_seen[i].first_valid - SILENT_SLACK)
           busy = 1'b1;
       if (!busy) begin
         fail($sformatf("ITag %0d at cycle %0d skipped free ITag %0d", atsi_seen[i].itag,

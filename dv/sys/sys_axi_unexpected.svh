@@ -118,12 +118,14 @@ task automatic test_axi_unexpected_response();
     if (current.status != 32'(1 << `SK_STATUS_AXI_UNEXPECTED))
       fail($sformatf("%s: STATUS %h, expected only AXI_UNEXPECTED", what, current.status));
     if (current.irq_status != previous.irq_status || current.event_tail != previous.event_tail ||
-        current.command_head != previous.command_head || current.waits_done != previous.waits_done ||
-        current.dropped != previous.dropped || irq)
-      fail($sformatf("%s: IRQ_STATUS %h EVT_TAIL %h CMD_HEAD %h CW_STATUS %0d DROP_COUNT %0d irq %0d, before %h %h %h %0d %0d",
-                     what, current.irq_status, current.event_tail, current.command_head,
-                     current.waits_done, current.dropped, irq, previous.irq_status, previous.event_tail,
-                     previous.command_head, previous.waits_done, previous.dropped));
+        current.command_head != previous.command_head ||
+        current.waits_done != previous.waits_done || current.dropped != previous.dropped || irq)
+      fail({$sformatf("%s: IRQ_STATUS %h EVT_TAIL %h CMD_HEAD %h CW_STATUS %0d DROP_COUNT %0d ",
+                      what, current.irq_status, current.event_tail, current.command_head,
+                      current.waits_done, current.dropped),
+            $sformatf("irq %0d, before %h %h %h %0d %0d", irq, previous.irq_status,
+                      previous.event_tail, previous.command_head, previous.waits_done,
+                      previous.dropped)});
 
     // write one to clear, and only that
     reg_write(`SK_REG_STATUS, 32'h0);
@@ -164,7 +166,7 @@ task automatic test_axi_unexpected_response();
       unexpected_status(1'b0, $sformatf("stray %0d under traffic, after writing 1", k));
     end
     rc.wait_idle();
-    $display("FIGURE axi_unexpected_response %0d requests under traffic, %0d of 9 strays with requests in flight",
+    $display("FIGURE axi_unexpected_response %0d requests, %0d of 9 strays amid requests",
              rc.issued - sent, busy);
     if (busy < 6) fail($sformatf("only %0d of 9 strays came with requests in flight", busy));
   end

@@ -79,8 +79,8 @@ endfunction
 function automatic int cache_data_reads(int index, int page, bit [47:0] lines[$]);
   int count;
   walk_entries.delete();
-  void'(walk_stage(1'b1, 1'b0, cache_domains[index].s2_root, 4, {12'h0, cache_page_gpa(index, page)},
-                   52'h0, 0));
+  void'(walk_stage(1'b1, 1'b0, cache_domains[index].s2_root, 4,
+                   {12'h0, cache_page_gpa(index, page)}, 52'h0, 0));
   count = 0;
   foreach (lines[i]) foreach (walk_entries[j]) if (lines[i] == walk_entries[j][51:4]) count++;
   return count;
