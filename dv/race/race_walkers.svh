@@ -555,8 +555,9 @@ task automatic contention_check();
     if (held >= 4 && limit_failures <= 10)
       fail({$sformatf("RID %0d got walker %0d between cycles %0d and %0d holding %0d others, ",
                       rid, walks[w].walker, t0, t1, held),
-            $sformatf("while request %0d of RID %0d (accepted at %0d) waited", waiting,
-                      contention_requests[waiting].rid, contention_requests[waiting].accept)});
+            $sformatf("while request %0d of RID %0d, accepted at %0d, waited past %0d", waiting,
+                      contention_requests[waiting].rid, contention_requests[waiting].accept,
+                      wait_to[waiting])});
   end
 
   if (limit_failures > 10)
@@ -601,8 +602,9 @@ task automatic contention_check();
     if (older >= 0)
       fail({$sformatf("walker %0d started a walk of RID %0d at cycle %0d for requests from %0d, ",
                       walks[w].walker, contention_chains[walks[w].chain].rid, t1, oldest),
-            $sformatf("while older request %0d of RID %0d (accepted at %0d) waited", older,
-                      contention_requests[older].rid, contention_requests[older].accept)});
+            $sformatf("while older request %0d of RID %0d, accepted at %0d, waited past %0d", older,
+                      contention_requests[older].rid, contention_requests[older].accept,
+                      wait_to[older])});
   end
 
   $display("FIGURE walker_contention walks %0d, longest %0d reads, waiting requests %0d",
