@@ -42,6 +42,7 @@ task automatic silent_check(int first_atsi);
   int invalidation;
   int previous;
   int round_robin_skips;
+  int most_busy;
 
   // invalidations in command order, each against the command before it
   invalidation = first_atsi;
@@ -119,9 +120,15 @@ task automatic silent_check(int first_atsi);
 
   // ITags: never in use twice, round robin past busy ones, eight outstanding
   round_robin_skips = 0;
+  most_busy = 0;
   for (int i = first_atsi + 1; i < atsi_seen.size(); i++) begin
     int outstanding;
     int expected;
+    int busy_itags;
+    busy_itags = 0;
+    for (int k = first_atsi; k < i; k++)
+      if (silent_busy_until(atsi_seen[k]) >= atsi_seen[i].first_valid) busy_itags++;
+    if (busy_itags > most_busy) most_busy = busy_itags;
     for (int k = first_atsi; k < i; k++)
       if (atsi_seen[k].itag == atsi_seen[i].itag &&
           silent_busy_until(atsi_seen[k]) >= atsi_seen[i].first_valid)
@@ -155,8 +162,8 @@ task automatic silent_check(int first_atsi);
       fail($sformatf("ATS invalidation at cycle %0d with %0d outstanding", atsi_seen[i].cycle,
                      outstanding));
   end
-  $display("FIGURE ats_silent_device %0d invalidations, %0d busy ITags skipped",
-           atsi_seen.size() - first_atsi, round_robin_skips);
+  $display("FIGURE ats_silent_device %0d invalidations, %0d busy ITags skipped, at most %0d busy",
+           atsi_seen.size() - first_atsi, round_robin_skips, most_busy);
 endtask
 
 task automatic test_ats_silent_device();
