@@ -363,17 +363,19 @@ module sk_ptw (
   // a requester that holds four walkers is passed over for a freed walker
   // while misses of other requesters wait, and at most one can at a time
   localparam CAP_WALKERS = 4;
+  // the count also holds the limit when there are fewer walkers than that
+  localparam CAP_COUNT_W = (WI > 2) ? WI + 1 : 3;
   wire [N-1:0] w_busy = ~w_free & ~w_rsv;
   reg [N-1:0] cap_hold;
-  reg [WI:0] cap_count;
+  reg [CAP_COUNT_W-1:0] cap_count;
   integer cap_i;
   integer cap_j;
 
   always @(*) begin
     for (cap_i = 0; cap_i < N; cap_i = cap_i + 1) begin
-      cap_count = {(WI + 1) {1'b0}};
+      cap_count = {CAP_COUNT_W{1'b0}};
       for (cap_j = 0; cap_j < N; cap_j = cap_j + 1) begin
-        cap_count = cap_count + {{WI{1'b0}}, w_busy[cap_j] &&
+        cap_count = cap_count + {{(CAP_COUNT_W - 1) {1'b0}}, w_busy[cap_j] &&
             (w_rid[cap_j*`SK_RID_W+:`SK_RID_W] == w_rid[cap_i*`SK_RID_W+:`SK_RID_W])};
       end
       cap_hold[cap_i] = w_busy[cap_i] && (cap_count >= CAP_WALKERS);
@@ -491,7 +493,7 @@ module sk_ptw (
 
   assign ar_sent = ar_load ? ar_grant : {N{1'b0}};
   assign m_ar_valid = ar_valid_reg;
-  assign m_ar_id = `SK_AXI_ID_PTW_BASE + {1'b0, ar_walker_reg};
+  assign m_ar_id = `SK_AXI_ID_PTW_BASE + {{(`SK_AXI_ID_W - WI) {1'b0}}, ar_walker_reg};
   assign m_ar_addr = ar_addr_reg;
   assign m_ar_len = 2'd0;
 

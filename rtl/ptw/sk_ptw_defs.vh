@@ -1,8 +1,8 @@
 `ifndef SK_PTW_DEFS_VH
 `define SK_PTW_DEFS_VH
 
-// walker count as a plain number for loops
-`define SK_PTW_N 8
+// walker count for loops and vectors
+`define SK_PTW_N `SK_WALKERS
 
 // stage of the walk in progress
 `define SK_PTW_S1 1'b0
