@@ -492,21 +492,41 @@ module sk_ptw_formal (
            (s1_level >= 8'd1 && s1_level <= 8'd6)) &&
           (!reading || decode) && (mode != `SK_MODE_S1 || s1_base_v);
 
+      // engine steps still to come: a decode for every read and the probes of
+      // each stage walk
+      wire [7:0] depth = stage_s2 ? d2 : d1;
+      wire [7:0] s2_probes = (d2 > 8'd1) ? d2 - 8'd1 : 8'd1;
+      wire probing = stepping && !decode;
+      wire [7:0] probes_now = !probing ? 8'd0 : (depth > level) ? depth - level : 8'd1;
+      wire [7:0] decodes_now = probing ? depth : level;
+      wire [7:0] s1_later = (!nested || !stage_s2 || job == `SK_PTW_JOB_FINAL) ? 8'd0 : s1_level;
+      wire [7:0] s2_later = !nested ? 8'd0 :
+          !stage_s2 ? (probing ? d1 + (s1_base_v ? 8'd0 : 8'd1) : level) :
+          (job == `SK_PTW_JOB_FINAL) ? 8'd0 : s1_level;
+      wire [7:0] steps_all = decodes_now + probes_now + s1_later + s2_later * (d2 + s2_probes);
+      wire [7:0] steps_ctx = nested ? 8'd11 + 8'd7 * (d2 + s2_probes) : 8'd11;
+      wire [7:0] steps_left = (state == CTX_REQ || state == CTX_WAIT) ? steps_ctx :
+          (state == ENGINE) ? steps_all - 8'd1 : (stepping || reading) ? steps_all : 8'd0;
+
 `ifdef SK_FORMAL_READS
       // table reads and context requests on the ports since the walk started
       logic [6:0] port_reads;
       logic [1:0] port_ctx;
+      logic [7:0] steps;
 
       always @(posedge clk) begin
         if (!rst_n) begin
           port_reads <= '0;
           port_ctx <= '0;
+          steps <= '0;
         end else if (started[g]) begin
           port_reads <= '0;
           port_ctx <= '0;
+          steps <= '0;
         end else begin
           port_reads <= port_reads + rd_give[g];
           port_ctx <= port_ctx + pc_give[g];
+          steps <= steps + dut.eng_pick[g];
         end
       end
 
@@ -515,11 +535,13 @@ module sk_ptw_formal (
           a_port_reads : assert (port_reads <= 7'd48);
           a_port_ctx : assert (port_ctx <= 2'd1);
           a_reads : assert (reads <= `SK_PTW_READS_MAX);
+          a_steps : assert (!walking || {1'b0, steps} + {1'b0, steps_left} <= 9'd88);
+          a_steps_shape : assert (!probing || level < depth || level == 8'd1);
           // strengthening: the potential never passes 48, and the counters agree
           a_walk_mode : assert (!busy[g] || (mode_ok(mode) && depth_ok(s2_depth)));
           a_walk_depth : assert (!(stepping || reading) || mode == `SK_MODE_S2 || depth_ok(s1_depth));
           a_walk_shape : assert (!(stepping || reading) || walk_ok);
-          a_left : assert (!walking || ({2'd0, reads} + left <= 8'd48));
+          a_left : assert (!walking || ({3'd0, reads} + {1'b0, left} <= 9'd48));
           a_reads_port : assert (!walking || ({1'b0, reads} == port_reads + ar_here));
           a_ctx_port : assert (!walking || (state == CTX_REQ ? (port_ctx == '0 && !pc_here) :
               (port_ctx + pc_here == (mode != `SK_MODE_S2))));
@@ -591,22 +613,6 @@ module sk_ptw_formal (
         end
       end
 
-      // engine steps still to come: a decode for every read and the probes of
-      // each stage walk
-      wire [7:0] depth = stage_s2 ? d2 : d1;
-      wire [7:0] s2_probes = (d2 > 8'd1) ? d2 - 8'd1 : 8'd1;
-      wire probing = stepping && !decode;
-      wire [7:0] probes_now = !probing ? 8'd0 : (depth > level) ? depth - level : 8'd1;
-      wire [7:0] decodes_now = probing ? depth : level;
-      wire [7:0] s1_later = (!nested || !stage_s2 || job == `SK_PTW_JOB_FINAL) ? 8'd0 : s1_level;
-      wire [7:0] s2_later = !nested ? 8'd0 :
-          !stage_s2 ? (probing ? d1 + (s1_base_v ? 8'd0 : 8'd1) : level) :
-          (job == `SK_PTW_JOB_FINAL) ? 8'd0 : s1_level;
-      wire [7:0] steps_all = decodes_now + probes_now + s1_later + s2_later * (d2 + s2_probes);
-      wire [7:0] steps_ctx = nested ? 8'd11 + 8'd7 * (d2 + s2_probes) : 8'd11;
-      wire [7:0] steps_left = (state == CTX_REQ || state == CTX_WAIT) ? steps_ctx :
-          (state == ENGINE) ? steps_all - 8'd1 : (stepping || reading) ? steps_all : 8'd0;
-
       // cycles to the delivery: a step takes at most 4, a read 3 * LATENCY + 1
       localparam READ_COST = 3 * LATENCY + 1;
       wire [15:0] dwell_wide = {11'd0, dwell_now};
@@ -641,7 +647,6 @@ module sk_ptw_formal (
           // every walk delivers within WALK_CYCLES of its start
           a_walk_ends : assert (!owed[g] || age <= WALK_CYCLES);
           a_time_left : assert (!walking || {5'd0, age} + time_left <= WALK_CYCLES);
-          a_steps_shape : assert (!probing || level < depth || level == 8'd1);
         end
       end
 `endif
