@@ -1,9 +1,9 @@
 `include "sk_defs.vh"
 `include "ptw/sk_ptw_defs.vh"
 
-// containment for the walker proofs: any RID may be found contained, any walk
-// may be cut and a clear may be taken at any time; only the timing relations
-// that the real unit keeps are held
+// free containment for the walker proofs, in place of sk_ptw_contain.v. Any
+// request may be found contained, any walk may be cut and a clear may be taken
+// at any time. Only the cycle relations of the real unit are kept.
 module sk_ptw_contain (
     input logic clk,
     input logic rst_n,

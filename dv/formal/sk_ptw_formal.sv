@@ -239,8 +239,8 @@ module sk_ptw_formal (
     mode_ok = (mode == `SK_MODE_S1) || (mode == `SK_MODE_S2) || (mode == `SK_MODE_NESTED);
   endfunction
 
-  // RIDs that share a domain use one mode, so the mode is a function of the domain;
-  // the table starts at any value and keeps it
+  // RIDs that share a domain use one mode, taken from a table that starts at
+  // any value and keeps it
   logic [3*`SK_MODE_W-1:0] mode_table;
   always @(posedge clk) mode_table <= mode_table;
 
@@ -466,7 +466,7 @@ module sk_ptw_formal (
       end
 `endif
 
-      // reads still possible from here, by the fall of levels in each stage
+      // reads and engine steps still possible, by the fall of levels in each stage
       wire stage_s2 = pg[`SK_PG_STAGE] == `SK_PTW_S2;
       wire [`SK_PTW_JOB_W-1:0] job = pg[`SK_PG_JOB_HI:`SK_PG_JOB_LO];
       wire decode = pg[`SK_PG_STEP] == `SK_PTW_STEP_DECODE;
@@ -478,35 +478,30 @@ module sk_ptw_formal (
       wire nested = mode == `SK_MODE_NESTED;
       wire stepping = (state == STEP) || (state == ENGINE);
       wire reading = (state == READ_REQ) || (state == READ_WAIT);
-      wire [7:0] stage_left = (state == READ_REQ) ? level :
-          ((state == READ_WAIT) || decode) ? level - 8'd1 : (stage_s2 ? d2 : d1);
-      wire [7:0] after_left = !nested ? 8'd0 :
-          !stage_s2 ? ((stepping && !decode) ? d2 * d1 + (s1_base_v ? 8'd0 : d2) : d2 * level) :
-          (job == `SK_PTW_JOB_FINAL) ? 8'd0 : s1_level * (8'd1 + d2);
-      wire [7:0] left = (state == CTX_REQ || state == CTX_WAIT) ? (nested ? d2 + 8'd6 * (8'd1 + d2) : 8'd6) :
-          (stepping || reading) ? stage_left + after_left : 8'd0;
-      wire walk_ok = (stage_s2 ? (nested ? job != `SK_PTW_JOB_MAIN : (mode == `SK_MODE_S2 && job == `SK_PTW_JOB_MAIN)) :
-          (mode != `SK_MODE_S2 && job == `SK_PTW_JOB_MAIN)) &&
-          (level >= 8'd1) && (level <= 8'd6) &&
-          (!stage_s2 || job == `SK_PTW_JOB_MAIN || job == `SK_PTW_JOB_FINAL ||
-           (s1_level >= 8'd1 && s1_level <= 8'd6)) &&
-          (!reading || decode) && (mode != `SK_MODE_S1 || s1_base_v);
-
-      // engine steps still to come: a decode for every read and the probes of
-      // each stage walk
-      wire [7:0] depth = stage_s2 ? d2 : d1;
-      wire [7:0] s2_probes = (d2 > 8'd1) ? d2 - 8'd1 : 8'd1;
       wire probing = stepping && !decode;
-      wire [7:0] probes_now = !probing ? 8'd0 : (depth > level) ? depth - level : 8'd1;
-      wire [7:0] decodes_now = probing ? depth : level;
+      wire [7:0] depth = stage_s2 ? d2 : d1;
+      wire [7:0] stage_left = (state == READ_REQ) ? level :
+          ((state == READ_WAIT) || decode) ? level - 8'd1 : depth;
       wire [7:0] s1_later = (!nested || !stage_s2 || job == `SK_PTW_JOB_FINAL) ? 8'd0 : s1_level;
       wire [7:0] s2_later = !nested ? 8'd0 :
           !stage_s2 ? (probing ? d1 + (s1_base_v ? 8'd0 : 8'd1) : level) :
           (job == `SK_PTW_JOB_FINAL) ? 8'd0 : s1_level;
+      wire [7:0] left = (state == CTX_REQ || state == CTX_WAIT) ? (nested ? 8'd6 + 8'd7 * d2 : 8'd6) :
+          (stepping || reading) ? stage_left + s1_later + s2_later * d2 : 8'd0;
+      wire [7:0] s2_probes = (d2 > 8'd1) ? d2 - 8'd1 : 8'd1;
+      wire [7:0] probes_now = !probing ? 8'd0 : (depth > level) ? depth - level : 8'd1;
+      wire [7:0] decodes_now = probing ? depth : level;
       wire [7:0] steps_all = decodes_now + probes_now + s1_later + s2_later * (d2 + s2_probes);
-      wire [7:0] steps_ctx = nested ? 8'd11 + 8'd7 * (d2 + s2_probes) : 8'd11;
-      wire [7:0] steps_left = (state == CTX_REQ || state == CTX_WAIT) ? steps_ctx :
+      wire [7:0] steps_left = (state == CTX_REQ || state == CTX_WAIT) ?
+          (nested ? 8'd11 + 8'd7 * (d2 + s2_probes) : 8'd11) :
           (state == ENGINE) ? steps_all - 8'd1 : (stepping || reading) ? steps_all : 8'd0;
+      wire stage_ok = stage_s2 ?
+          (nested ? job != `SK_PTW_JOB_MAIN : mode == `SK_MODE_S2 && job == `SK_PTW_JOB_MAIN) :
+          (mode != `SK_MODE_S2 && job == `SK_PTW_JOB_MAIN);
+      wire s1_level_ok = !stage_s2 || job == `SK_PTW_JOB_MAIN || job == `SK_PTW_JOB_FINAL ||
+          (s1_level >= 8'd1 && s1_level <= 8'd6);
+      wire walk_ok = stage_ok && s1_level_ok && (level >= 8'd1) && (level <= 8'd6) &&
+          (!reading || decode) && (mode != `SK_MODE_S1 || s1_base_v);
 
 `ifdef SK_FORMAL_READS
       // table reads and context requests on the ports since the walk started

@@ -1,8 +1,9 @@
 `include "sk_defs.vh"
 `include "ptw/sk_ptw_defs.vh"
 
-// walk cache for the walker proofs: any probe may hit with any table and
-// permissions, which covers every content the RAM could hold
+// free walk cache for the walker proofs, in place of sk_ptw_wcache.v. A probe
+// may hit with any table and permissions, which covers every content the RAM
+// could hold.
 module sk_ptw_wcache #(
     parameter TAG_W = 84
 ) (
