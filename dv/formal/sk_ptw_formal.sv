@@ -35,6 +35,7 @@ module sk_ptw_formal (
     input logic [     `SK_INV_W-1:0] inv_type,
     input logic [     `SK_RID_W-1:0] inv_rid,
     input logic [     `SK_DOM_W-1:0] inv_domain,
+    input logic                      inv_stage2,
     input logic                      m_ar_ready,
     input logic                      mr_valid,
     input logic [  `SK_AXI_ID_W-1:0] mr_id,
@@ -198,6 +199,7 @@ module sk_ptw_formal (
       .inv_type             (inv_type),
       .inv_rid              (inv_rid),
       .inv_domain           (inv_domain),
+      .inv_stage2           (inv_stage2),
       .inv_done             (inv_done),
       .m_ar_valid           (m_ar_valid),
       .m_ar_ready           (m_ar_ready),
@@ -253,6 +255,8 @@ module sk_ptw_formal (
   logic         inv_done_seen;
   logic [`SK_INV_W-1:0] inv_type_last;
   logic [`SK_RID_W-1:0] inv_rid_last;
+  logic [`SK_DOM_W-1:0] inv_domain_last;
+  logic                 inv_stage2_last;
 
   wire [N-1:0] rsv_use = (wr_rsv_release || (wr_valid && wr_rsv_valid)) ?
       (1 << wr_rsv_walker) : '0;
@@ -283,6 +287,8 @@ module sk_ptw_formal (
     end
     inv_type_last <= inv_type;
     inv_rid_last  <= inv_rid;
+    inv_domain_last <= inv_domain;
+    inv_stage2_last <= inv_stage2;
   end
 
   // requests, reservations, context answers, reads and fill passes are legal
@@ -302,7 +308,8 @@ module sk_ptw_formal (
       assume (!mr_walker_id || rd_out[mr_id]);
       // a window is held until this unit is done, with its command unchanged
       assume (!(inv_last && !inv_done_seen) || inv_valid);
-      assume (!(inv_last && inv_valid) || (inv_type == inv_type_last && inv_rid == inv_rid_last));
+      assume (!(inv_last && inv_valid) || (inv_type == inv_type_last && inv_rid == inv_rid_last &&
+          inv_domain == inv_domain_last && inv_stage2 == inv_stage2_last));
     end
   end
 

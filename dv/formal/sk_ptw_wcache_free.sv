@@ -3,7 +3,7 @@
 
 // free walk cache for the walker proofs, in place of sk_ptw_wcache.v. A probe
 // may hit with any table and permissions, which covers every content the RAM
-// could hold.
+// could hold, and a clear ends at any time while it is asked for.
 module sk_ptw_wcache #(
     parameter TAG_W = 84
 ) (
@@ -21,21 +21,29 @@ module sk_ptw_wcache #(
     input logic                    fill_en,
     input logic [`SK_WC_IDX_W-1:0] fill_idx,
     input logic [       TAG_W-1:0] fill_tag,
+    input logic [   `SK_DOM_W-1:0] fill_domain,
+    input logic                    fill_stage,
     input logic [   `SK_PPN_W-1:0] fill_ppn,
     input logic                    fill_r,
     input logic                    fill_w,
 
-    input logic clear
+    input  logic                 hold,
+    input  logic                 clear_req,
+    input  logic [`SK_DOM_W-1:0] clear_domain,
+    input  logic                 clear_stage2,
+    output logic                 clear_ack
 );
 
   (* anyseq *) logic                 free_hit;
   (* anyseq *) logic [`SK_PPN_W-1:0] free_ppn;
   (* anyseq *) logic                 free_r;
   (* anyseq *) logic                 free_w;
+  (* anyseq *) logic                 free_ack;
 
   assign probe_hit = free_hit;
   assign probe_ppn = free_ppn;
   assign probe_r   = free_r;
   assign probe_w   = free_w;
+  assign clear_ack = clear_req && free_ack;
 
 endmodule
