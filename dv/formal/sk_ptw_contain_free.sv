@@ -36,16 +36,16 @@ module sk_ptw_contain (
     output logic [`SK_RID_W-1:0] st_rid
 );
 
-  (* anyseq *) logic                 free_stolen;
-  (* anyseq *) logic                 free_contained;
-  (* anyseq *) logic                 free_ack;
-  (* anyseq *) logic                 free_cut;
-  (* anyseq *) logic [`SK_RID_W-1:0] free_cut_rid;
-  (* anyseq *) logic                 free_st;
-  (* anyseq *) logic [`SK_RID_W-1:0] free_st_rid;
+  (* anyseq *)logic                 free_stolen;
+  (* anyseq *)logic                 free_contained;
+  (* anyseq *)logic                 free_ack;
+  (* anyseq *)logic                 free_cut;
+  (* anyseq *)logic [`SK_RID_W-1:0] free_cut_rid;
+  (* anyseq *)logic                 free_st;
+  (* anyseq *)logic [`SK_RID_W-1:0] free_st_rid;
 
   // the answer for a request comes in the cycle after it
-  logic rd_valid_reg;
+  logic                 rd_valid_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
       rd_valid_reg <= 1'b0;

@@ -69,7 +69,7 @@ module sk_ptw_formal (
 
   logic                      wa_valid;
   logic [    `SK_SLOT_W-1:0] wa_slot;
-  logic [     `SK_WACK_W-1:0] wa_kind;
+  logic [    `SK_WACK_W-1:0] wa_kind;
   logic [  `SK_WALKER_W-1:0] wa_walker;
   logic [      `SK_ST_W-1:0] wa_status;
   logic [  `SK_REASON_W-1:0] wa_reason;
@@ -115,7 +115,7 @@ module sk_ptw_formal (
   logic                      inv_done;
   logic                      m_ar_valid;
   logic [  `SK_AXI_ID_W-1:0] m_ar_id;
-  logic [ `SK_AXI_ADDR_W-1:0] m_ar_addr;
+  logic [`SK_AXI_ADDR_W-1:0] m_ar_addr;
   logic [               1:0] m_ar_len;
   logic                      st_contain_valid;
   logic [     `SK_RID_W-1:0] st_contain_rid;
@@ -251,19 +251,18 @@ module sk_ptw_formal (
   logic [N-1:0] pc_out;
   logic [N-1:0] rd_out;
   logic [N-1:0] fill_out;
-  logic         inv_last;
-  logic         inv_done_seen;
+  logic inv_last;
+  logic inv_done_seen;
   logic [`SK_INV_W-1:0] inv_type_last;
   logic [`SK_RID_W-1:0] inv_rid_last;
   logic [`SK_DOM_W-1:0] inv_domain_last;
-  logic                 inv_stage2_last;
+  logic inv_stage2_last;
 
-  wire [N-1:0] rsv_use = (wr_rsv_release || (wr_valid && wr_rsv_valid)) ?
-      (1 << wr_rsv_walker) : '0;
+  wire [N-1:0] rsv_use = (wr_rsv_release || (wr_valid && wr_rsv_valid)) ? (1 << wr_rsv_walker) : '0;
   wire [N-1:0] rsv_give = wf_valid ? (1 << wf_walker) : '0;
   wire [N-1:0] pc_give = (pc_req_valid && pc_req_ready) ? (1 << pc_req_walker) : '0;
   wire [N-1:0] pc_take = pc_rsp_valid ? (1 << pc_rsp_walker) : '0;
-  wire         mr_walker_id = mr_valid && (mr_id < N);
+  wire mr_walker_id = mr_valid && (mr_id < N);
   wire [N-1:0] rd_give = (m_ar_valid && m_ar_ready) ? (1 << m_ar_id) : '0;
   wire [N-1:0] rd_take = mr_walker_id ? (1 << mr_id) : '0;
   wire [N-1:0] fill_give = (fl_valid && fl_ready) ? (1 << fl_walker) : '0;
@@ -286,7 +285,7 @@ module sk_ptw_formal (
       inv_done_seen <= inv_valid && (inv_done_seen || inv_done);
     end
     inv_type_last <= inv_type;
-    inv_rid_last  <= inv_rid;
+    inv_rid_last <= inv_rid;
     inv_domain_last <= inv_domain;
     inv_stage2_last <= inv_stage2;
   end
@@ -317,8 +316,8 @@ module sk_ptw_formal (
   // the memory and context sides answer within LATENCY cycles
   logic [2:0] ar_wait;
   logic [2:0] pc_wait;
-  logic [2:0] rd_age[N];
-  logic [2:0] pc_age[N];
+  logic [2:0] rd_age  [N];
+  logic [2:0] pc_age  [N];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -353,9 +352,9 @@ module sk_ptw_formal (
   logic [N-1:0] upd_walker_reg;
   logic         asked_reg;
 
-  wire [N-1:0] started = (wa_valid && wa_kind == `SK_WACK_START) ? (1 << wa_walker) : '0;
-  wire [N-1:0] delivered = dl_valid ? (1 << dl_walker) : '0;
-  wire [N-1:0] busy = ~dut.w_free & ~dut.w_rsv;
+  wire  [N-1:0] started = (wa_valid && wa_kind == `SK_WACK_START) ? (1 << wa_walker) : '0;
+  wire  [N-1:0] delivered = dl_valid ? (1 << dl_walker) : '0;
+  wire  [N-1:0] busy = ~dut.w_free & ~dut.w_rsv;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -374,7 +373,7 @@ module sk_ptw_formal (
           shadow_stale[w] <= 1'b1;
         end
       end
-      ask_stale_reg <= wr_stale || inv_valid;
+      ask_stale_reg  <= wr_stale || inv_valid;
       upd_walker_reg <= dut.u_engine.e2_walker_reg;
     end
   end
@@ -405,10 +404,11 @@ module sk_ptw_formal (
         if (initialized && rst_n) begin
           // the mode of a walk is the one of its domain
           a_mode : assert (!busy[g] || mode == mode_of(domain, mode_table));
-          a_ask_mode : assert (!dut.r6_valid_reg ||
-              dut.r6_mode_reg == mode_of(dut.r6_domain_reg, mode_table));
+          a_ask_mode :
+          assert (!dut.r6_valid_reg || dut.r6_mode_reg == mode_of(dut.r6_domain_reg, mode_table));
           // a walker that is about to start takes the joins of its key
-          a_pending_key : assert (!(dut.commit_start && !dut.r6_stale_reg && !inv_valid &&
+          a_pending_key :
+          assert (!(dut.commit_start && !dut.r6_stale_reg && !inv_valid &&
               !dut.alloc_cut && dut.w_joinable[g] && domain == dut.r6_domain_reg &&
               pasid == dut.r6_pasid_reg && vpn == dut.r6_vpn_reg));
         end
@@ -418,7 +418,8 @@ module sk_ptw_formal (
         always @(posedge clk) begin
           if (initialized && rst_n) begin
             // one owner per walk key
-            a_one_owner : assert (!(dut.w_joinable[g] && dut.w_joinable[h] &&
+            a_one_owner :
+            assert (!(dut.w_joinable[g] && dut.w_joinable[h] &&
                 domain == dut.w_domain[h*`SK_DOM_W+:`SK_DOM_W] &&
                 pasid == dut.w_pasid[h*`SK_PASID_W+:`SK_PASID_W] &&
                 vpn == dut.w_vpn[h*`SK_VPN_W+:`SK_VPN_W]));
@@ -431,22 +432,29 @@ module sk_ptw_formal (
         if (initialized && rst_n) begin
           // reservations and starts in flight find their walker free or reserved
           a_held : assert (!held[g] || state == RSV);
-          a_pending_free : assert (!(dut.r6_valid_reg && dut.r6_kind_reg == `SK_WACK_START &&
+          a_pending_free :
+          assert (!(dut.r6_valid_reg && dut.r6_kind_reg == `SK_WACK_START &&
               dut.r6_walker_reg == g) || (dut.r6_rsv_reg ? state == RSV : state == FREE));
           // requests on the ports belong to walkers that wait for them
-          a_ar_owner : assert (!(dut.ar_valid_reg && dut.ar_walker_reg == g) ||
+          a_ar_owner :
+          assert (!(dut.ar_valid_reg && dut.ar_walker_reg == g) ||
               (state == READ_WAIT && !rd_out[g]));
           a_rd_owner : assert (!rd_out[g] || state == READ_WAIT);
-          a_pc_owner : assert (!(dut.pc_valid_reg && dut.pc_walker_reg == g) ||
+          a_pc_owner :
+          assert (!(dut.pc_valid_reg && dut.pc_walker_reg == g) ||
               (state == CTX_WAIT && !pc_out[g]));
           a_pc_out_owner : assert (!pc_out[g] || state == CTX_WAIT);
-          a_wait_read : assert (!(state == READ_WAIT) ||
+          a_wait_read :
+          assert (!(state == READ_WAIT) ||
               rd_out[g] || (dut.ar_valid_reg && dut.ar_walker_reg == g));
-          a_wait_ctx : assert (!(state == CTX_WAIT) ||
+          a_wait_ctx :
+          assert (!(state == CTX_WAIT) ||
               pc_out[g] || (dut.pc_valid_reg && dut.pc_walker_reg == g));
-          a_fl_owner : assert (!(dut.fl_valid_reg && dut.fl_walker_reg == g) ||
+          a_fl_owner :
+          assert (!(dut.fl_valid_reg && dut.fl_walker_reg == g) ||
               (state == HOLD && fill == FILL_LOADED));
-          a_fill_loaded : assert (!(state == HOLD && fill == FILL_LOADED) ||
+          a_fill_loaded :
+          assert (!(state == HOLD && fill == FILL_LOADED) ||
               (dut.fl_valid_reg && dut.fl_walker_reg == g));
           a_fill_fresh : assert (!(state == HOLD && fill == FILL_LOADED) || !dut.w_stale[g]);
           a_fill_out : assert (fill_out[g] == (state == HOLD && fill == FILL_SENT));
@@ -541,11 +549,13 @@ module sk_ptw_formal (
           a_steps_shape : assert (!probing || level < depth || level == 8'd1);
           // strengthening: the potential never passes 48, and the counters agree
           a_walk_mode : assert (!busy[g] || (mode_ok(mode) && depth_ok(s2_depth)));
-          a_walk_depth : assert (!(stepping || reading) || mode == `SK_MODE_S2 || depth_ok(s1_depth));
+          a_walk_depth :
+          assert (!(stepping || reading) || mode == `SK_MODE_S2 || depth_ok(s1_depth));
           a_walk_shape : assert (!(stepping || reading) || walk_ok);
           a_left : assert (!walking || ({3'd0, reads} + {1'b0, left} <= 9'd48));
           a_reads_port : assert (!walking || ({1'b0, reads} == port_reads + ar_here));
-          a_ctx_port : assert (!walking || (state == CTX_REQ ? (port_ctx == '0 && !pc_here) :
+          a_ctx_port :
+          assert (!walking || (state == CTX_REQ ? (port_ctx == '0 && !pc_here) :
               (port_ctx + pc_here == (mode != `SK_MODE_S2))));
           a_ctx_mode : assert (!(state == CTX_REQ || state == CTX_WAIT) || mode != `SK_MODE_S2);
           a_ctx_first : assert (!(state == CTX_REQ || state == CTX_WAIT) || reads == '0);
@@ -595,22 +605,29 @@ module sk_ptw_formal (
           a_ar_age : assert (!rd_out[g] || (rd_age[g] >= 1 && rd_age[g] <= LATENCY));
           a_pc_age : assert (!pc_out[g] || (pc_age[g] >= 1 && pc_age[g] <= LATENCY));
           a_read_queued : assert (!(state == READ_WAIT && ar_here) || dwell_now == ar_wait);
-          a_read_out : assert (!(state == READ_WAIT && rd_out[g]) ||
+          a_read_out :
+          assert (!(state == READ_WAIT && rd_out[g]) ||
               (dwell_now >= rd_age[g] && dwell_now <= rd_age[g] + LATENCY - 1));
           a_ctx_queued : assert (!(state == CTX_WAIT && pc_here) || dwell_now == pc_wait);
-          a_ctx_out : assert (!(state == CTX_WAIT && pc_out[g]) ||
+          a_ctx_out :
+          assert (!(state == CTX_WAIT && pc_out[g]) ||
               (dwell_now >= pc_age[g] && dwell_now <= pc_age[g] + LATENCY - 1));
-          a_read_blocked : assert (!(state == READ_REQ && dwell_now >= 1) ||
+          a_read_blocked :
+          assert (!(state == READ_REQ && dwell_now >= 1) ||
               (dut.ar_valid_reg && !ar_here && dwell_now <= ar_wait + 1));
-          a_ctx_blocked : assert (!(state == CTX_REQ && dwell_now >= 1) ||
+          a_ctx_blocked :
+          assert (!(state == CTX_REQ && dwell_now >= 1) ||
               (dut.pc_valid_reg && !pc_here && dwell_now <= pc_wait + 1));
-          a_engine_first : assert (!(state == ENGINE && dwell_now == 0) ||
+          a_engine_first :
+          assert (!(state == ENGINE && dwell_now == 0) ||
               (dut.u_engine.e1_valid_reg && dut.u_engine.e1_walker_reg == (1 << g)));
-          a_engine_second : assert (!(state == ENGINE && dwell_now == 1) ||
-              dut.u_engine.e2_walker_reg == (1 << g));
-          a_step_passed : assert (!(state == STEP && dwell_now >= 1) ||
+          a_engine_second :
+          assert (!(state == ENGINE && dwell_now == 1) || dut.u_engine.e2_walker_reg == (1 << g));
+          a_step_passed :
+          assert (!(state == STEP && dwell_now >= 1) ||
               (dut.u_engine.e1_valid_reg && dut.u_engine.e1_walker_reg != (1 << g)));
-          a_done_passed : assert (!(state == DONE && dwell_now >= 1) ||
+          a_done_passed :
+          assert (!(state == DONE && dwell_now >= 1) ||
               (dut.dl_valid_reg && dut.dl_walker_reg != g));
         end
       end
@@ -619,7 +636,7 @@ module sk_ptw_formal (
       localparam READ_COST = 3 * LATENCY + 1;
       wire [15:0] dwell_wide = {11'd0, dwell_now};
       wire [15:0] later = 16'd4 * steps_left + READ_COST * left + 16'd2;
-      reg [15:0] time_left;
+      reg  [15:0] time_left;
       always @(*) begin
         case (state)
           STEP: time_left = later - dwell_wide;
@@ -659,10 +676,12 @@ module sk_ptw_formal (
   always @(posedge clk) begin
     if (initialized && rst_n) begin
       // a join is taken only by a walker open to it, or by the one starting now
-      a_join_open : assert (!(wr_valid && ask_kind == `SK_WACK_JOIN) ||
+      a_join_open :
+      assert (!(wr_valid && ask_kind == `SK_WACK_JOIN) ||
           dut.w_joinable[ask_walker] || (dut.pend_join && ask_walker == dut.r6_walker_reg));
       // and lands before that walker delivers
-      a_join_lands : assert (!(wa_valid && wa_kind == `SK_WACK_JOIN) ||
+      a_join_lands :
+      assert (!(wa_valid && wa_kind == `SK_WACK_JOIN) ||
           (owed[wa_walker] && !delivered[wa_walker]));
     end
   end
@@ -684,7 +703,8 @@ module sk_ptw_formal (
   always @(posedge clk) begin
     if (initialized && rst_n) begin
       // a stale walker takes no joins
-      a_stale_join : assert (!(wr_valid && ask_kind == `SK_WACK_JOIN && busy[ask_walker] &&
+      a_stale_join :
+      assert (!(wr_valid && ask_kind == `SK_WACK_JOIN && busy[ask_walker] &&
           shadow_stale[ask_walker]));
     end
   end
@@ -711,7 +731,8 @@ module sk_ptw_formal (
       c_upd : cover (pc_upd_valid);
       c_nested_table_read : cover (|nested_table_read);
       c_cut : cover (dl_valid && dl_rewait_others);
-      c_three_reads : cover (dl_valid && dut.w_reads[dl_walker*`SK_PTW_READS_W+:`SK_PTW_READS_W] >= 3);
+      c_three_reads :
+      cover (dl_valid && dut.w_reads[dl_walker*`SK_PTW_READS_W+:`SK_PTW_READS_W] >= 3);
     end
   end
 `endif

@@ -34,11 +34,11 @@ module sk_ptw_wcache #(
     output logic                 clear_ack
 );
 
-  (* anyseq *) logic                 free_hit;
-  (* anyseq *) logic [`SK_PPN_W-1:0] free_ppn;
-  (* anyseq *) logic                 free_r;
-  (* anyseq *) logic                 free_w;
-  (* anyseq *) logic                 free_ack;
+  (* anyseq *)logic                 free_hit;
+  (* anyseq *)logic [`SK_PPN_W-1:0] free_ppn;
+  (* anyseq *)logic                 free_r;
+  (* anyseq *)logic                 free_w;
+  (* anyseq *)logic                 free_ack;
 
   assign probe_hit = free_hit;
   assign probe_ppn = free_ppn;

@@ -96,7 +96,7 @@ module sk_ptw_walk_sva (
           shadow_stale[w] <= 1'b1;
         end
       end
-      ask_stale_reg <= wr_stale || inv_valid;
+      ask_stale_reg  <= wr_stale || inv_valid;
       upd_walker_reg <= wb_en;
     end
   end
@@ -160,8 +160,7 @@ module sk_ptw_walk_sva (
       a_stale_mark :
       assert property (busy[g] |-> shadow_stale[g] == w_stale[g]);
       a_stale_wc :
-      assert property (wb_en[g] && u_engine.u_wcache.fill_en |->
-                       !shadow_stale[g] && !inv_valid);
+      assert property (wb_en[g] && u_engine.u_wcache.fill_en |-> !shadow_stale[g] && !inv_valid);
 
       // reads, context requests and engine steps of the walk on the ports
       logic [6:0] port_reads;
