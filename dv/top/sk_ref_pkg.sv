@@ -105,6 +105,23 @@ package sk_ref_pkg;
     return error_line.exists(address[51:4]);
   endfunction
 
+  // error lines listed here answer DECERR rather than SLVERR
+  bit decerr_line[bit [47:0]];
+
+  function automatic bit [1:0] line_resp(bit [51:0] address);
+    if (!line_error(address)) return `SK_AXI_RESP_OKAY;
+    return decerr_line.exists(address[51:4]) ? `SK_AXI_RESP_DECERR : `SK_AXI_RESP_SLVERR;
+  endfunction
+
+  // a read with an error on any beat takes the code of its first beat in error
+  function automatic bit [7:0] read_error_reason(bit [51:0] address, int beats);
+    for (int beat = 0; beat < beats; beat++)
+      if (line_error(address + 52'(beat * 16)))
+        return (line_resp(address + 52'(beat * 16)) == `SK_AXI_RESP_DECERR) ? `SK_HW_DECERR :
+            `SK_HW_SLVERR;
+    return 8'h00;
+  endfunction
+
   // entry encodings
 
   function automatic bit [63:0] make_pte(bit p, bit r, bit w, int next_level, bit [51:0] address);
@@ -225,7 +242,7 @@ package sk_ref_pkg;
       walk_entries.push_back(entry_address);
       if (line_error(entry_address)) begin
         t.hw_error = 1'b1;
-        t.reason = `SK_HW_SLVERR;
+        t.reason = read_error_reason(entry_address, 1);
         return t;
       end
       e = read64(entry_address);
@@ -337,7 +354,7 @@ package sk_ref_pkg;
     dte_address = dt_base + {rid, 5'b0};
     context_lines.push_back(dte_address[51:4]);
     if (line_error(dte_address) || line_error(dte_address + 16))
-      return pred_abort(`SK_EVT_DEV_TABLE_HW_ERROR, `SK_HW_SLVERR);
+      return pred_abort(`SK_EVT_DEV_TABLE_HW_ERROR, read_error_reason(dte_address, 2));
     d = decode_dte({read_line(dte_address + 16), read_line(dte_address)});
     if (!d.valid) return pred_abort(`SK_EVT_INVALID_DEVICE_ENTRY, `SK_IDE_NOT_VALID);
     if (dte_illegal(d)) return pred_abort(`SK_EVT_INVALID_DEVICE_ENTRY, `SK_IDE_RESERVED);
@@ -375,7 +392,7 @@ package sk_ref_pkg;
       pasid_address = d.pt_ptr + {(pasid_valid ? pasid : 20'h0), 4'h0};
       context_lines.push_back(pasid_address[51:4]);
       if (line_error(pasid_address))
-        return pred_abort(`SK_EVT_DEV_TABLE_HW_ERROR, `SK_HW_SLVERR);
+        return pred_abort(`SK_EVT_DEV_TABLE_HW_ERROR, read_error_reason(pasid_address, 1));
       pe = read_line(pasid_address);
       if (!pe[`SK_PASID_V])
         return pred_abort(`SK_EVT_INVALID_DEVICE_ENTRY, `SK_IDE_PASID_NOT_VALID);

@@ -261,7 +261,7 @@ module sk_tb_mem (
           address = read_burst.addr + 52'(read_beat * 16);
           rid <= 4'(read_burst.id);
           rdata <= sk_ref_pkg::read_line(address);
-          rresp <= sk_ref_pkg::line_error(address) ? `SK_AXI_RESP_SLVERR : `SK_AXI_RESP_OKAY;
+          rresp <= sk_ref_pkg::line_resp(address);
           rlast <= (read_beat == read_burst.len - 1);
           rvalid <= 1'b1;
         end else if (!read_busy && strays.size() > 0 && !strays[0].write &&

@@ -977,6 +977,7 @@ task automatic run_test(string name);
     "pde_next_level_not_lower": test_pde_next_level_not_lower();
     "backpressure_all_ports": test_backpressure_all_ports();
     "reset_mid_traffic": test_reset_mid_traffic();
+    "device_entry_checks": test_device_entry_checks();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

@@ -291,6 +291,7 @@ module tb_top;
 
   `include "sk_tb_tasks.svh"
   `include "sk_tb_tests.svh"
+  `include "sk_tb_device_checks.svh"
 
   string test_name;
   int watchdog_cycles;
