@@ -978,6 +978,7 @@ task automatic run_test(string name);
     "backpressure_all_ports": test_backpressure_all_ports();
     "reset_mid_traffic": test_reset_mid_traffic();
     "device_entry_checks": test_device_entry_checks();
+    "request_checks_cached_and_fetched": test_request_checks_cached_and_fetched();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

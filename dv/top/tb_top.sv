@@ -292,6 +292,7 @@ module tb_top;
   `include "sk_tb_tasks.svh"
   `include "sk_tb_tests.svh"
   `include "sk_tb_device_checks.svh"
+  `include "sk_tb_request_checks.svh"
 
   string test_name;
   int watchdog_cycles;
