@@ -979,6 +979,7 @@ task automatic run_test(string name);
     "reset_mid_traffic": test_reset_mid_traffic();
     "device_entry_checks": test_device_entry_checks();
     "request_checks_cached_and_fetched": test_request_checks_cached_and_fetched();
+    "translation_disable": test_translation_disable();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

@@ -293,6 +293,7 @@ module tb_top;
   `include "sk_tb_tests.svh"
   `include "sk_tb_device_checks.svh"
   `include "sk_tb_request_checks.svh"
+  `include "sk_tb_te_disable.svh"
 
   string test_name;
   int watchdog_cycles;
