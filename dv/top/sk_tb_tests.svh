@@ -980,6 +980,7 @@ task automatic run_test(string name);
     "device_entry_checks": test_device_entry_checks();
     "request_checks_cached_and_fetched": test_request_checks_cached_and_fetched();
     "translation_disable": test_translation_disable();
+    "stream_order_random": test_stream_order_random();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

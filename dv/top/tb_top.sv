@@ -294,6 +294,7 @@ module tb_top;
   `include "sk_tb_device_checks.svh"
   `include "sk_tb_request_checks.svh"
   `include "sk_tb_te_disable.svh"
+  `include "sk_tb_stream_order.svh"
 
   string test_name;
   int watchdog_cycles;
