@@ -288,6 +288,7 @@ module tb_sys;
   `include "sys_walk_cache.svh"
   `include "sys_ats_silent.svh"
   `include "sys_axi_unexpected.svh"
+  `include "sys_event_merge.svh"
 
   string test_name;
   int watchdog_cycles;
@@ -314,6 +315,7 @@ module tb_sys;
       "walk_cache_domain_invalidate": test_walk_cache_domain_invalidate();
       "ats_silent_device": test_ats_silent_device();
       "axi_unexpected_response": test_axi_unexpected_response();
+      "event_merge": test_event_merge();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

@@ -457,4 +457,61 @@ package sk_ref_pkg;
     return {v.kind, v.rid, v.pasid_valid, v.pasid, v.addr[63:12]};
   endfunction
 
+  // Matches records, in ring order, to occurrences in the order they were
+  // logged. A record takes a run of occurrences of its own key with no other
+  // record's between them and keeps the fields of the first. Occurrences that
+  // no record takes are counted as dropped, and a record left without its
+  // occurrences is reported. A saturated record takes every further
+  // occurrence of its key unless the next record has the same key.
+  function automatic string merge_match(event_t occurrences[$], event_t records[$],
+                                        output int dropped, output int merged);
+    int r;
+    int left;
+    bit open;
+    dropped = 0;
+    merged = 0;
+    r = 0;
+    left = 0;
+    open = 1'b0;
+    foreach (occurrences[i]) begin
+      bit [127:0] key;
+      bit unlimited;
+      key = merge_key(occurrences[i]);
+      if (open) begin
+        unlimited = records[r].count == 8'd255 &&
+            (r + 1 >= records.size() || merge_key(records[r+1]) != merge_key(records[r]));
+        if (key == merge_key(records[r]) && (left > 0 || unlimited)) begin
+          if (left > 0) left--;
+          continue;
+        end
+        // a record still open takes no other key, so that occurrence was dropped
+        if (left > 0 || (unlimited && (r + 1 >= records.size() || key != merge_key(records[r+1]))))
+        begin
+          dropped++;
+          continue;
+        end
+        open = 1'b0;
+        r++;
+      end
+      // an occurrence whose fields differ from the record's cannot be its first, so it was dropped
+      if (r < records.size() && key == merge_key(records[r]) &&
+          occurrences[i].reason == records[r].reason && occurrences[i].write == records[r].write &&
+          occurrences[i].addr == records[r].addr) begin
+        if (records[r].count == 0) return $sformatf("record %0d has count 0", r);
+        if (records[r].count > 1) merged++;
+        left = records[r].count - 1;
+        open = 1'b1;
+        continue;
+      end
+      dropped++;
+    end
+    if (open && left > 0)
+      return $sformatf("record %0d counts %0d more occurrences than were logged: %s", r, left,
+                       event_text(records[r]));
+    if (open) r++;
+    if (r < records.size())
+      return $sformatf("record %0d has no occurrence left to match: %s", r, event_text(records[r]));
+    return "";
+  endfunction
+
 endpackage
