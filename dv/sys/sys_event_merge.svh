@@ -17,6 +17,12 @@ function automatic event_t merge_record(bit [3:0] kind, bit [7:0] reason, bit [1
   return e;
 endfunction
 
+function automatic bit same_event(event_t a, event_t b);
+  return a.kind == b.kind && a.reason == b.reason && a.rid == b.rid &&
+      a.pasid_valid == b.pasid_valid && a.pasid == b.pasid && a.write == b.write &&
+      a.count == b.count && a.addr == b.addr;
+endfunction
+
 // records from an index of ring_events on, against the list the spec gives
 task automatic expect_records(string what, int from, event_t expected[$]);
   if (ring_events.size() - from != expected.size())
@@ -24,7 +30,7 @@ task automatic expect_records(string what, int from, event_t expected[$]);
                    expected.size()));
   foreach (expected[i]) begin
     if (from + i >= ring_events.size()) break;
-    if (ring_events[from+i] != expected[i])
+    if (!same_event(ring_events[from+i], expected[i]))
       fail($sformatf("%s: record %0d is %s, expected %s", what, i, event_text(ring_events[from+i]),
                      event_text(expected[i])));
   end

@@ -289,6 +289,7 @@ module tb_sys;
   `include "sys_ats_silent.svh"
   `include "sys_axi_unexpected.svh"
   `include "sys_event_merge.svh"
+  `include "sys_event_error.svh"
 
   string test_name;
   int watchdog_cycles;
@@ -316,6 +317,7 @@ module tb_sys;
       "ats_silent_device": test_ats_silent_device();
       "axi_unexpected_response": test_axi_unexpected_response();
       "event_merge": test_event_merge();
+      "event_write_error": test_event_write_error();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
