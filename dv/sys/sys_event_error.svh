@@ -111,9 +111,9 @@ task automatic test_event_write_error();
   expect_irq(1, "overflow cause while stopped");
   expect_reg(`SK_REG_EVT_TAIL, 32'hffff_ffff, tail, "tail while stopped");
 
-  // The spec gives no delay between the error response and the stop. Writes
-  // whose address is taken more than four cycles after it are counted as
-  // written after the stop.
+  // No delay is given between the error response and the stop. Writes whose
+  // address is taken more than four cycles after it count as written after
+  // the stop.
   if (failed >= 0 && record_writes_between(axi_writes[failed].b_cycle + 5, cycle) != 0)
     fail($sformatf("%0d event writes after the error response",
                    record_writes_between(axi_writes[failed].b_cycle + 5, cycle)));

@@ -23,7 +23,7 @@ function automatic bit same_event(event_t a, event_t b);
       a.count == b.count && a.addr == b.addr;
 endfunction
 
-// records from an index of ring_events on, against the list the spec gives
+// records from an index of ring_events on, against an expected list
 task automatic expect_records(string what, int from, event_t expected[$]);
   if (ring_events.size() - from != expected.size())
     fail($sformatf("%s: %0d records, %0d expected", what, ring_events.size() - from,

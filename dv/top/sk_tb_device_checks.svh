@@ -31,7 +31,7 @@ function automatic int next_kind();
   return kinds[entry_kind_turn%5];
 endfunction
 
-// One request on its own. The spec's event for the case is compared with the
+// One request on its own. The event the case expects is compared with the
 // model first, so a model fault shows up as such and not as a design fault.
 task automatic entry_case(string what, bit [15:0] rid, bit pasid_valid, bit [19:0] pasid,
                           bit [63:0] va, bit write, int kind, bit [3:0] event_type,
@@ -41,10 +41,10 @@ task automatic entry_case(string what, bit [15:0] rid, bit pasid_valid, bit [19:
   if (event_type == ENTRY_ACCEPTED) begin
     if ((p.event_type == `SK_EVT_INVALID_DEVICE_ENTRY && p.reason <= `SK_IDE_RID_RANGE) ||
         p.event_type == `SK_EVT_DEV_TABLE_HW_ERROR)
-      fail($sformatf("%s: model rejects an entry the spec accepts (event %0d reason %02h)", what,
+      fail($sformatf("%s: model rejects a legal entry (event %0d reason %02h)", what,
                      p.event_type, p.reason));
   end else if (p.event_type != event_type || p.reason != reason || !p.abort) begin
-    fail($sformatf("%s: model gives abort %0d event %0d reason %02h, spec %0d/%02h", what, p.abort,
+    fail($sformatf("%s: model gives abort %0d event %0d reason %02h, case %0d/%02h", what, p.abort,
                    p.event_type, p.reason, event_type, reason));
   end
   rc.send(rid, pasid_valid, pasid, va, 8, write, kind);

@@ -176,7 +176,7 @@ task automatic test_request_checks_cached_and_fetched();
 
     p = predict(rid, c.pasid_valid, c.pasid, va, c.len, c.write, c.kind);
     if (c.reason != 0 && (!p.abort || p.event_type != c.event_type || p.reason != c.reason))
-      fail($sformatf("%s: model gives abort %0d event %0d reason %02h, spec %0d/%02h", c.name,
+      fail($sformatf("%s: model gives abort %0d event %0d reason %02h, case %0d/%02h", c.name,
                      p.abort, p.event_type, p.reason, c.event_type, c.reason));
     if (c.reason == 0 && p.event_type == `SK_EVT_INVALID_DEVICE_REQUEST)
       fail($sformatf("%s: model fails a request check (reason %02h)", c.name, p.reason));

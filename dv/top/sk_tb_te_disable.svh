@@ -114,8 +114,8 @@ function automatic void te_allowed(longint accepted, longint answered, output bi
       end
       value = te_writes[i].value;
     end else if (answered >= te_writes[i].cycle) begin
-      // After a set the spec names no outcome for a request accepted while TE
-      // was 0 and still in flight, so either is accepted.
+      // No outcome is given for a request accepted while TE was 0 and still
+      // in flight when TE is set, so either is accepted.
       if (te_writes[i].value) normal = 1'b1;
       else aborted = 1'b1;
     end
