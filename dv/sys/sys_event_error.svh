@@ -214,6 +214,12 @@ task automatic test_event_write_error();
   if (msi_count(mark) != 1) fail($sformatf("%0d MSIs for the overflow", msi_count(mark)));
   expect_reg(`SK_REG_EVT_TAIL, 32'hffff_ffff, (tail + 16) % (64 * 16), "tail still stopped");
 
+  failed = record_attempt(failed_address, 0, `SK_AXI_RESP_SLVERR);
+  if (failed < 0) fail("no error response seen on the second record");
+  else if (record_writes_between(axi_writes[failed].b_cycle + 5, cycle) != 0)
+    fail($sformatf("%0d event writes after the error response on the second record",
+                   record_writes_between(axi_writes[failed].b_cycle + 5, cycle)));
+
   // resume: with the event-written cause cleared, one MSI after the first record written
   reg_write(`SK_REG_IRQ_STATUS, 1 << `SK_IRQ_EVENT);
   error_line.delete();
