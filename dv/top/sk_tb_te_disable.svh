@@ -258,7 +258,7 @@ task automatic test_translation_disable();
   write_device(6, d);
   d.valid = 0;
   write_device(7, d);
-  foreach (te_rid_group[r]) te_rid_group.delete(r);
+  te_rid_group.delete();
   te_rid_group[1] = 0;
   te_rid_group[2] = 0;
   te_rid_group[3] = 1;
