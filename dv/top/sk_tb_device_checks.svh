@@ -1,7 +1,7 @@
 // device-entry checks, requester range and context read errors
 
 // reads on an id range since a log index, of one burst length when beats is set
-function automatic int reads_since(int from, int id_low, int id_high, int beats = 0);
+function automatic int log_reads_since(int from, int id_low, int id_high, int beats = 0);
   int n;
   n = 0;
   for (int i = from; i < mem_log.size(); i++)
@@ -188,8 +188,8 @@ task automatic test_device_entry_checks();
       mark = mem_log.size();
       entry_case($sformatf("rid %h above DT_SIZE", far[i]), far[i], 0, 0, 64'h5000, i % 2,
                  next_kind(), `SK_EVT_INVALID_DEVICE_ENTRY, `SK_IDE_RID_RANGE);
-      if (reads_since(mark, 0, 11) != 0)
-        fail($sformatf("rid %h above DT_SIZE: %0d memory reads", far[i], reads_since(mark, 0, 11)));
+      if (log_reads_since(mark, 0, 11) != 0)
+        fail($sformatf("rid %h above DT_SIZE: %0d memory reads", far[i], log_reads_since(mark, 0, 11)));
     end
 
     // DT_SIZE 0 leaves every requester out of range; changes are made with TE off
@@ -206,7 +206,7 @@ task automatic test_device_entry_checks();
       mark = mem_log.size();
       entry_case($sformatf("rid %h with DT_SIZE 0", r), r, 0, 0, 64'h6000, 0,
                  `SK_KIND_UNTRANSLATED, `SK_EVT_INVALID_DEVICE_ENTRY, `SK_IDE_RID_RANGE);
-      if (reads_since(mark, 0, 11) != 0) fail($sformatf("rid %h with DT_SIZE 0: memory reads", r));
+      if (log_reads_since(mark, 0, 11) != 0) fail($sformatf("rid %h with DT_SIZE 0: memory reads", r));
     end
 
     // a size above 65,536 is stored as 65,536, which takes in RID ffff

@@ -190,9 +190,9 @@ task automatic test_request_checks_cached_and_fetched();
       rc.send(rid, c.pasid_valid, c.pasid, va, c.len, c.write, c.kind);
       rc.wait_responses();
       wait_cycles(30);
-      entry_reads = reads_since(mark, 8, 11, 2);
-      pasid_reads = reads_since(mark, 8, 11, 1);
-      walk_reads  = reads_since(mark, 0, 7);
+      entry_reads = log_reads_since(mark, 8, 11, 2);
+      pasid_reads = log_reads_since(mark, 8, 11, 1);
+      walk_reads  = log_reads_since(mark, 0, 7);
       if (c.reason == 0) continue;
       if (pasid_reads != 0 || walk_reads != 0)
         fail($sformatf("%s, %s entry: %0d PASID-entry and %0d table reads after a failed check",

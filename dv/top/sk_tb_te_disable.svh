@@ -286,7 +286,7 @@ task automatic test_translation_disable();
       rc.send(te_rids[i], 0, 0, (k == 0) ? warm[0].va : random_va(3), 64, k % 2,
               (k == 3) ? `SK_KIND_ATS : ((k == 2) ? `SK_KIND_TRANSLATED : `SK_KIND_UNTRANSLATED));
   rc.wait_idle();
-  $display("memory reads while TE is 0 on an idle block: %0d", reads_since(mark, 0, 11));
+  $display("memory reads while TE is 0 on an idle block: %0d", log_reads_since(mark, 0, 11));
 
   // caches are kept: the warm pages hit with no read at all
   set_ctrl(ctrl_value | (1 << `SK_CTRL_TE));
@@ -295,9 +295,9 @@ task automatic test_translation_disable();
   foreach (warm[n]) rc.send(1, 0, 0, warm[n].va + 64'h40, 64, n % 2, `SK_KIND_UNTRANSLATED);
   rc.send(5, 0, 0, 64'h7_0040, 64, 0, `SK_KIND_UNTRANSLATED);
   rc.wait_idle();
-  if (reads_since(mark, 0, 11) != 0)
+  if (log_reads_since(mark, 0, 11) != 0)
     fail($sformatf("%0d memory reads for pages cached before TE was cleared",
-                   reads_since(mark, 0, 11)));
+                   log_reads_since(mark, 0, 11)));
   settle_events();
   reg_read(`SK_REG_DROP_COUNT, dropped);
   check_events(dropped);
