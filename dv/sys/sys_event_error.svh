@@ -134,7 +134,8 @@ task automatic test_event_write_error();
   reg_write(`SK_REG_STATUS, 1 << `SK_STATUS_EVT_ERROR);
   settle_events();
   expect_reg(`SK_REG_STATUS, 1 << `SK_STATUS_EVT_ERROR, 0, "EVT_ERROR cleared");
-  expect_reg(`SK_REG_EVT_TAIL, 32'hffff_ffff, (tail + 8 * 16) % (64 * 16), "tail after eight records");
+  expect_reg(`SK_REG_EVT_TAIL, 32'hffff_ffff, (tail + 8 * 16) % (64 * 16),
+             "tail after eight records");
   expect_reg(`SK_REG_IRQ_STATUS, 1 << `SK_IRQ_EVENT, 1 << `SK_IRQ_EVENT, "event-written cause");
   expect_reg(`SK_REG_DROP_COUNT, 32'hffff_ffff, 4, "drop count after the resume");
   index = -1;
@@ -167,11 +168,13 @@ task automatic test_event_write_error();
     expected.push_back(merge_record(PF, `SK_PF_BLOCKED, 14, 0, 0, 0, 1, page + 64'(k) * 64'h1000));
   end
   rc.wait_responses();
-  wait_status(1 << `SK_STATUS_EVT_ERROR, 1 << `SK_STATUS_EVT_ERROR, "EVT_ERROR on the second record");
+  wait_status(1 << `SK_STATUS_EVT_ERROR, 1 << `SK_STATUS_EVT_ERROR,
+              "EVT_ERROR on the second record");
   wait_cycles(700);
   expect_reg(`SK_REG_EVT_TAIL, 32'hffff_ffff, (tail + 16) % (64 * 16),
              "tail past the first record only");
-  expect_reg(`SK_REG_IRQ_STATUS, 32'hf, 1 << `SK_IRQ_EVENT, "event-written cause of the first record");
+  expect_reg(`SK_REG_IRQ_STATUS, 32'hf, 1 << `SK_IRQ_EVENT,
+             "event-written cause of the first record");
   index = record_write(EVT_BASE + 52'(tail), mark);
   if (msi_count(mark) != 1) fail($sformatf("%0d MSIs for the first record", msi_count(mark)));
   else if (index < 0) fail("first record write not seen");

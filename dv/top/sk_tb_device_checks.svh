@@ -189,7 +189,8 @@ task automatic test_device_entry_checks();
       entry_case($sformatf("rid %h above DT_SIZE", far[i]), far[i], 0, 0, 64'h5000, i % 2,
                  next_kind(), `SK_EVT_INVALID_DEVICE_ENTRY, `SK_IDE_RID_RANGE);
       if (log_reads_since(mark, 0, 11) != 0)
-        fail($sformatf("rid %h above DT_SIZE: %0d memory reads", far[i], log_reads_since(mark, 0, 11)));
+        fail($sformatf("rid %h above DT_SIZE: %0d memory reads", far[i],
+                       log_reads_since(mark, 0, 11)));
     end
 
     // DT_SIZE 0 leaves every requester out of range; changes are made with TE off
@@ -206,7 +207,8 @@ task automatic test_device_entry_checks();
       mark = mem_log.size();
       entry_case($sformatf("rid %h with DT_SIZE 0", r), r, 0, 0, 64'h6000, 0,
                  `SK_KIND_UNTRANSLATED, `SK_EVT_INVALID_DEVICE_ENTRY, `SK_IDE_RID_RANGE);
-      if (log_reads_since(mark, 0, 11) != 0) fail($sformatf("rid %h with DT_SIZE 0: memory reads", r));
+      if (log_reads_since(mark, 0, 11) != 0)
+        fail($sformatf("rid %h with DT_SIZE 0: memory reads", r));
     end
 
     // a size above 65,536 is stored as 65,536, which takes in RID ffff
@@ -346,7 +348,8 @@ task automatic test_device_entry_checks();
   settle_events();
   reg_read(`SK_REG_DROP_COUNT, dropped);
   // every event must reach the ring for the per-event comparison
-  if (dropped != 0) fail($sformatf("%0d events dropped, so the events cannot be compared", dropped));
+  if (dropped != 0)
+    fail($sformatf("%0d events dropped, so the events cannot be compared", dropped));
   check_events(dropped);
   $display("device entry checks: %0d cases, %0d requests, %0d aborts", entry_cases, rc.issued,
            rc.aborts);

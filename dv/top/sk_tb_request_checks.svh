@@ -212,6 +212,7 @@ task automatic test_request_checks_cached_and_fetched();
   rc.wait_idle();
   settle_events();
   reg_read(`SK_REG_DROP_COUNT, dropped);
-  if (dropped != 0) fail($sformatf("%0d events dropped, so the events cannot be compared", dropped));
+  if (dropped != 0)
+    fail($sformatf("%0d events dropped, so the events cannot be compared", dropped));
   check_events(dropped);
 endtask

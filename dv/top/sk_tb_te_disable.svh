@@ -57,7 +57,8 @@ endtask
 
 // CTRL written straight, so the model keeps translating and predicts the normal answer
 task automatic te_write(bit value);
-  reg_write(`SK_REG_CTRL, value ? (ctrl_value | 1 << `SK_CTRL_TE) : (ctrl_value & ~(1 << `SK_CTRL_TE)));
+  reg_write(`SK_REG_CTRL,
+            value ? (ctrl_value | 1 << `SK_CTRL_TE) : (ctrl_value & ~(1 << `SK_CTRL_TE)));
   te_writes.push_back('{cycle, value});
 endtask
 
@@ -137,7 +138,8 @@ function automatic event_t te_event(te_answer_t a);
   return e;
 endfunction
 
-task automatic te_check(output event_t required[$], output event_t optional[$], output int counts[3]);
+task automatic te_check(output event_t required[$], output event_t optional[$],
+                        output int counts[3]);
   required.delete();
   optional.delete();
   counts = '{0, 0, 0};
