@@ -84,25 +84,33 @@ Translation
        0, then an invalidation of PASID 0.
      - PASID-table entry 0 is used, both share TLB entries and walks, and
        the invalidation clears them.
-   * - ``device_entry_checks`` (not yet written)
-     - Device entries not valid, with each reserved bit, modes 5 to 7, bad
-       depths and PT_SIZE in every mode, RIDs at and above ``DT_SIZE``,
-       device-table and PASID-table read errors.
-     - Invalid device entry and hardware-error events and reasons, no read
-       for an out-of-range RID.
-   * - ``request_checks_cached_and_fetched`` (not yet written)
-     - Every request check, and pairs of failing checks, with the device
-       entry cached and not cached.
-     - Reason and priority of each check, no PASID or table read after a
-       failed check.
+   * - ``device_entry_checks``
+     - Entries not valid, each reserved bit alone in modes 0 to 4, modes 5
+       to 7, stage-2 depths 0, 1, 6 and 7 and PT_SIZE 20 to 31 in every
+       mode, RIDs at and above ``DT_SIZE`` (also 0 and above 65,536),
+       SLVERR and DECERR on either beat of a device-entry read, and PASID
+       entries not valid, reserved, of depth 0 or 7, or read with an error.
+     - Abort for every request kind, invalid-device-entry and hardware-error
+       events with the reason of the first beat in error, no read for an
+       out-of-range RID, errors not cached.
+   * - ``request_checks_cached_and_fetched``
+     - Each request check alone and ahead of the blocked, high-bit and
+       access steps, every pair of failing checks and four larger sets,
+       requests on the edge of each check, each first on a fetched and then
+       on a cached device entry.
+     - Reason of the highest-priority check, no PASID or table read after a
+       failed check, the cached entry used the second time.
    * - ``translated_without_ats``
      - Translated and ATS requests from a device without ATS, cached and not
        cached, and from a device with ATS.
      - TRANSLATED_NO_ATS and ATS_NO_ATS aborts, translated success with the
        device permission check.
-   * - ``translation_disable`` (not yet written)
-     - ``CTRL.TE`` cleared and set under traffic.
-     - Aborts without events after the write, normal answers before it.
+   * - ``translation_disable``
+     - ``CTRL.TE`` cleared on an idle block with cached pages, then cleared
+       and set six times under traffic of seven RIDs with ``m_rsp`` stalls.
+     - Aborts without events while TE is 0, caches kept, normal answers
+       before the clear and after the set, either outcome only for requests
+       in flight at the write or within four cycles of it.
    * - ``shared_domain_permissions``
      - Two RIDs of one domain, read-only and read-write, in both orders,
        hitting and joining one walk.
@@ -139,10 +147,14 @@ Ordering and performance
    * - test
      - stimulus
      - checks
-   * - ``stream_order_random`` (not yet written)
-     - Random reads, writes and ATS requests of 64 RIDs with hits, misses,
-       faults and fetch misses mixed, ``m_rsp_ready`` random.
-     - Stream order within each RID, hits passing misses of other streams.
+   * - ``stream_order_random``
+     - Random reads, writes, ATS and translated requests of 64 RIDs over
+       stage-2, stage-1 and nested domains, faults, invalid entries and
+       device-entry invalidations for fetch misses, ``m_rsp_ready`` low 40%
+       of the time.
+     - Stream order within each RID, every response and event against the
+       model, answers that pass older misses of other RIDs and of the RID's
+       other stream counted and required.
    * - ``hit_latency``
      - Single requests on an idle block after warming the micro-TLB, and
        after 32 fills of other pages.
@@ -300,12 +312,20 @@ Events and interrupts
        completion-wait interrupt due while it is full.
      - Records, tail, overflow, drop count, and the completion-wait
        interrupt delivered while the ring is full.
-   * - ``event_merge`` (not yet written)
-     - Repeated faults on one page, alternating keys, more than 255 repeats.
-     - Merged counts, saturation, first occurrence's fields kept.
-   * - ``event_write_error`` (not yet written)
-     - SLVERR on an event write with records queued, then the error cleared.
-     - ``EVT_ERROR``, no tail movement, records rewritten in order.
+   * - ``event_merge`` (sys)
+     - Repeated faults while event writing is stopped by a write error, in
+       a row, alternating, differing in one field, filling the queue, then a
+       ring with room for one record and a slowly drained ring.
+     - Merging only into the youngest queued record, count saturating at
+       255, first occurrence's fields kept, drops with ``DROP_COUNT`` and
+       overflow, record order.
+   * - ``event_write_error`` (sys)
+     - SLVERR on an event write with the queue empty and with records in
+       flight, events while stopped, a resume that fails again, with the
+       wire interrupt and with MSI, and a command-ring halt while stopped.
+     - ``EVT_ERROR``, no write after the error, tail at the failed record,
+       queueing and drops while stopped, the failed record rewritten first,
+       MSIs after their records, the halt MSI while stopped.
    * - ``msi_interrupts``
      - Every cause with MSI on and off, causes set together, clears in the
        same cycle as sets, ``MSI_EN`` cleared with MSIs pending.
@@ -399,6 +419,32 @@ watchdog like every other test.
    * - ``cwait_interrupt_ring_full``
      - sys
      - The completion-wait interrupt with the event ring full.
+   * - ``walker_contention_random``
+     - race
+     - Twenty RIDs on nested tables of four to six levels per stage, four of
+       them in bursts of misses, with faults, read errors, invalidations and
+       50 to 300 cycles of memory latency, on four seeds. Every response
+       against the model, no walker given to a RID that holds four while
+       another RID waits, and no walker given to a younger miss while an
+       older eligible miss waits, judged from the walkers' read addresses.
+   * - ``walk_cache_domain_invalidate``
+     - sys
+     - Stage-1 and stage-2 invalidate pages of one of two nested domains
+       with warm walk caches. The other domain makes no more table reads on
+       fresh pages than before, and the invalidated one walks from its
+       roots.
+   * - ``ats_silent_device``
+     - sys
+     - One device never answers ATS invalidations and another answers in 8
+       to 30 cycles, commands shuffled, ``ATS_TIMEOUT`` 200. The answering
+       device's invalidations go out within one timeout period of when they
+       could start, one timeout event per silent invalidation, ITags never
+       reused while busy or quarantined.
+   * - ``axi_unexpected_response``
+     - sys
+     - Read beats and write responses on idle IDs, quiet and under traffic.
+       They are dropped, set ``STATUS.AXI_UNEXPECTED``, which a write of one
+       clears, and change nothing else.
 
 Cover points
 ------------
@@ -451,3 +497,36 @@ Cover points
    * - ``cp_reset_in_flight``
      - Reset asserts with a walk, a fetch, a command and an event write in
        flight.
+
+Proofs
+------
+
+``make formal`` proves the properties below with SymbiYosys at the sizes
+given, and the same properties run as concurrent SVA in the bound checkers
+at full size in every test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - size
+     - properties
+     - method
+   * - ``sk_fifo``
+     - as in the proof harness
+     - Data leaves in order, the count matches the entries held and never
+       exceeds the depth.
+     - k-induction
+   * - ``sk_rr_arb``
+     - as in the proof harness
+     - One grant at a time, only to a requester, none idle while one asks,
+       and every requester waits fewer than N grants.
+     - k-induction
+   * - ``sk_ptw_walk``
+     - 2 walkers
+     - At most one open, non-stale walker per walk key, joins only on open
+       walkers before their delivery, exactly one answer per started or
+       joined slot, no fill or join on a stale walker, at most 48 table
+       reads, one context request and 88 engine steps per walk, and every
+       walk delivers within 845 cycles when memory answers within 3.
+     - k-induction, depth 6, walk cache and containment as free models
