@@ -198,8 +198,9 @@ module sk_iommu (
   wire                      wa_w;
 
   wire                      ww_any;
-  wire                      wcap_valid;
-  wire [     `SK_RID_W-1:0] wcap_rid;
+  wire                      wr_start_ok;
+  wire                      wr_start_ok_extra;
+  wire [   `SK_WALKERS-1:0] walker_held;
   wire                      wf_valid;
   wire [  `SK_WALKER_W-1:0] wf_walker;
 
@@ -452,6 +453,8 @@ module sk_iommu (
       .wr_s2_depth      (wr_s2_depth),
       .wr_pt_ptr        (wr_pt_ptr),
       .wr_stale         (wr_stale),
+      .wr_start_ok      (wr_start_ok),
+      .wr_start_ok_extra(wr_start_ok_extra),
       .wa_valid         (wa_valid),
       .wa_slot          (wa_slot),
       .wa_kind          (wa_kind),
@@ -463,8 +466,7 @@ module sk_iommu (
       .wa_r             (wa_r),
       .wa_w             (wa_w),
       .ww_any           (ww_any),
-      .wcap_valid       (wcap_valid),
-      .wcap_rid         (wcap_rid),
+      .walker_held      (walker_held),
       .wf_valid         (wf_valid),
       .wf_walker        (wf_walker),
       .dl_valid         (dl_valid),
@@ -633,6 +635,8 @@ module sk_iommu (
       .wr_s2_depth          (wr_s2_depth),
       .wr_pt_ptr            (wr_pt_ptr),
       .wr_stale             (wr_stale),
+      .wr_start_ok          (wr_start_ok),
+      .wr_start_ok_extra    (wr_start_ok_extra),
       .wa_valid             (wa_valid),
       .wa_slot              (wa_slot),
       .wa_kind              (wa_kind),
@@ -644,8 +648,7 @@ module sk_iommu (
       .wa_r                 (wa_r),
       .wa_w                 (wa_w),
       .ww_any               (ww_any),
-      .wcap_valid           (wcap_valid),
-      .wcap_rid             (wcap_rid),
+      .walker_held          (walker_held),
       .wf_valid             (wf_valid),
       .wf_walker            (wf_walker),
       .dl_valid             (dl_valid),

@@ -257,13 +257,8 @@ module sk_cover_ptw (
     input logic                   clk,
     input logic                   rst_n,
     input logic                   wr_valid,
-    input logic [  `SK_RID_W-1:0] wr_rid,
-    input logic                   ww_any,
-    input logic                   rd_stolen,
     input logic [ `SK_WACK_W-1:0] ask_kind,
     input logic [`SK_WALKERS-1:0] free_avail,
-    input logic [`SK_WALKERS-1:0] w_free,
-    input logic [`SK_WALKERS*`SK_RID_W-1:0] w_rid,
     input logic [`SK_WALKERS-1:0] w_stale,
     input logic                   wa_valid,
     input logic [ `SK_WACK_W-1:0] wa_kind,
@@ -296,11 +291,8 @@ module sk_cover_ptw (
     cp_stale_delivery: coverpoint dropped {bins fill_dropped = {1'b1};}
   endgroup
 
-  covergroup cg_walker_wait with function sample (bit [1:0] cause);
-    cp_walker_wait: coverpoint cause {
-      bins all_busy = {2'd1};
-      bins rid_limit = {2'd2};
-    }
+  covergroup cg_walker_wait with function sample (bit all_busy);
+    cp_walker_wait: coverpoint all_busy {bins all_busy = {1'b1};}
   endgroup
 
   cg_join_offset u_join_offset = new;
@@ -334,14 +326,6 @@ module sk_cover_ptw (
     end
   end
 
-  int rid_walkers;
-  always_comb begin
-    rid_walkers = 0;
-    for (int w = 0; w < N; w++) begin
-      if (!w_free[w] && w_rid[w*`SK_RID_W+:`SK_RID_W] == wr_rid) rid_walkers++;
-    end
-  end
-
   always @(posedge clk) begin
     if (rst_n) begin
       for (int w = 0; w < N; w++) begin
@@ -357,10 +341,7 @@ module sk_cover_ptw (
 
       if (dl_valid && w_stale[dl_walker] && dl_status == `SK_ST_OK) u_stale_delivery.sample(1'b1);
 
-      if (wr_valid && ask_kind == `SK_WACK_WAIT) begin
-        if (free_avail == '0) u_walker_wait.sample(2'd1);
-        else if (!ww_any && !rd_stolen && rid_walkers >= 4) u_walker_wait.sample(2'd2);
-      end
+      if (wr_valid && ask_kind == `SK_WACK_WAIT && free_avail == '0) u_walker_wait.sample(1'b1);
     end
   end
 
@@ -578,10 +559,47 @@ module sk_cover_top (
 
 endmodule
 
+// walker reservation in sk_req
+module sk_cover_walker (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic [          `SK_SLOTS-1:0] wait_vec,
+    input logic [          `SK_SLOTS-1:0] capped,
+    input logic [`SK_SLOTS*`SK_SLOTS-1:0] older,
+    input logic                           wf_valid,
+    input logic [          `SK_SLOTS-1:0] wf_grant
+);
+
+  localparam N = `SK_SLOTS;
+
+  covergroup cg_walker_wait with function sample (bit passed_over);
+    cp_walker_wait: coverpoint passed_over {bins rid_limit = {1'b1};}
+  endgroup
+
+  cg_walker_wait u_walker_wait = new;
+
+  // a reservation that passes over an older slot whose requester is capped
+  logic passed_over;
+  always_comb begin
+    passed_over = 1'b0;
+    for (int g = 0; g < N; g++) begin
+      for (int s = 0; s < N; s++) begin
+        if (wf_grant[g] && wait_vec[s] && capped[s] && older[s*N+g]) passed_over = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && wf_valid && passed_over) u_walker_wait.sample(1'b1);
+  end
+
+endmodule
+
 bind sk_req sk_cover_req u_cover_req (.*);
 bind sk_req_rsp sk_cover_rsp u_cover_rsp (.*);
 bind sk_req_epoch sk_cover_epoch u_cover_epoch (.*);
 bind sk_ptw sk_cover_ptw u_cover_ptw (.*);
+bind sk_req_walker sk_cover_walker u_cover_walker (.*);
 bind sk_ctx_fetch sk_cover_ctx u_cover_ctx (.*);
 bind sk_tlb sk_cover_tlb u_cover_tlb (.*);
 bind sk_evt_queue sk_cover_evt u_cover_evt (.*);

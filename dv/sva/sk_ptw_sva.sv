@@ -6,11 +6,15 @@ module sk_ptw_sva (
     input logic rst_n,
     input logic wr_valid,
     input logic wr_rsv_valid,
+    input logic wr_start_ok,
+    input logic wr_start_ok_extra,
+    input logic start_same_rid,
     input logic wr_rsv_release,
     input logic wa_valid,
     input logic [`SK_WACK_W-1:0] wa_kind,
     input logic [`SK_WALKER_W-1:0] wa_walker,
     input logic ww_any,
+    input logic [`SK_WALKERS-1:0] walker_held,
     input logic wf_valid,
     input logic [`SK_WALKER_W-1:0] wf_walker,
     input logic dl_valid,
@@ -35,6 +39,8 @@ module sk_ptw_sva (
     input logic [1:0] m_ar_len,
     input logic [`SK_PTW_N-1:0] w_free,
     input logic [`SK_PTW_N-1:0] w_rsv,
+    input logic [`SK_PTW_N-1:0] start_pending,
+    input logic run_reg,
     input logic [`SK_PTW_N-1:0] w_need_ar,
     input logic [`SK_PTW_N-1:0] w_need_dl,
     input logic [`SK_PTW_N-1:0] alloc_en,
@@ -97,8 +103,21 @@ module sk_ptw_sva (
   assert property (wf_valid |-> ww_any);
   a_wf_free :
   assert property (wf_valid |-> w_free[wf_walker]);
-  a_wf_spaced :
-  assert property (wf_valid |=> !wf_valid);
+  // a free walker never stays free while an eligible miss waits
+  a_wf_no_idle :
+  assert property (run_reg && ww_any && (w_free & ~start_pending) != '0 |-> wf_valid);
+  a_held :
+  assert property (walker_held == ~w_free);
+
+  // a new miss starts a walker only when sk_req allows it and no slot is
+  // answered WAIT or sent back to waiting in its cycle
+  a_start_allowed :
+  assert property (wr_valid && !wr_rsv_valid && !(start_same_rid ? wr_start_ok_extra : wr_start_ok)
+                   |=> !(wa_valid && wa_kind == `SK_WACK_START));
+  a_start_not_entering :
+  assert property (wr_valid && !wr_rsv_valid &&
+                   ((wa_valid && wa_kind == `SK_WACK_WAIT) || (dl_valid && dl_rewait_others))
+                   |=> !(wa_valid && wa_kind == `SK_WACK_START));
   a_alloc_free :
   assert property ((alloc_en & ~(w_free | w_rsv)) == '0);
   a_alloc_reserve :

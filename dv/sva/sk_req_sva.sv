@@ -126,7 +126,7 @@ module sk_req_sva (
   a_wa :
   assert property (wa_valid |-> $past(wr_valid) && wa_slot == $past(wr_slot));
   a_wf :
-  assert property (wf_valid |-> $past(ww_any) || ww_any);
+  assert property (wf_valid |-> ww_any);
 
   // selects are one-hot and results enter the queue in stream order
   a_replay_onehot :
@@ -161,3 +161,142 @@ module sk_req_sva (
 endmodule
 
 bind sk_req sk_req_sva u_sva (.*);
+
+module sk_req_walker_sva (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [`SK_SLOTS*`SK_RID_W-1:0] slot_rid,
+    input logic [          `SK_SLOTS-1:0] wait_vec,
+    input logic [`SK_SLOTS*`SK_SLOTS-1:0] older,
+    input logic [          `SK_SLOTS-1:0] capped,
+
+    input logic [ `SK_WALKERS-1:0] walker_held,
+    input logic                    wf_valid,
+    input logic [`SK_WALKER_W-1:0] wf_walker,
+    input logic [   `SK_SLOTS-1:0] wf_grant,
+    input logic                    start_valid,
+    input logic [`SK_WALKER_W-1:0] start_walker,
+    input logic [   `SK_RID_W-1:0] start_rid,
+    input logic [   `SK_RID_W-1:0] new_rid,
+    input logic                    new_start_ok,
+    input logic                    new_start_ok_extra,
+    input logic                    ww_any
+);
+
+  localparam N = `SK_SLOTS;
+  localparam W = `SK_WALKERS;
+  localparam LIMIT = 4;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // reference owners, from the reservations and starts as given
+  logic [`SK_RID_W-1:0] owner[W];
+  logic [W-1:0] held_before;
+  logic [N-1:0] wait_before;
+
+  always @(posedge clk) begin
+    held_before <= walker_held;
+    wait_before <= wait_vec;
+    if (!rst_n) begin
+      for (int w = 0; w < W; w++) owner[w] <= '0;
+    end else begin
+      for (int s = 0; s < N; s++) begin
+        if (wf_valid && wf_grant[s]) owner[wf_walker] <= slot_rid[s*`SK_RID_W+:`SK_RID_W];
+      end
+      if (start_valid) owner[start_walker] <= start_rid;
+    end
+  end
+
+  function automatic int held_by(logic [`SK_RID_W-1:0] rid);
+    int count;
+    count = 0;
+    for (int w = 0; w < W; w++) if (walker_held[w] && owner[w] == rid) count++;
+    return count;
+  endfunction
+
+  // eligibility by the walker counts and the waiting slots' rids
+  logic [`SK_RID_W-1:0] first_rid;
+  logic first_found;
+  logic two_rids;
+  logic [N-1:0] ref_capped;
+  logic [N-1:0] eligible;
+  logic [N-1:0] older_eligible;
+  logic granted_eligible;
+  logic over_limit;
+  logic new_capped;
+  logic new_near;
+
+  always_comb begin
+    first_rid = '0;
+    first_found = 1'b0;
+    two_rids = 1'b0;
+    for (int s = 0; s < N; s++) begin
+      if (wait_vec[s]) begin
+        if (!first_found) begin
+          first_rid = slot_rid[s*`SK_RID_W+:`SK_RID_W];
+          first_found = 1'b1;
+        end else if (slot_rid[s*`SK_RID_W+:`SK_RID_W] != first_rid) begin
+          two_rids = 1'b1;
+        end
+      end
+    end
+    for (int s = 0; s < N; s++) begin
+      logic other_waits;
+      other_waits = two_rids || (first_found && slot_rid[s*`SK_RID_W+:`SK_RID_W] != first_rid);
+      ref_capped[s] = held_by(slot_rid[s*`SK_RID_W+:`SK_RID_W]) >= LIMIT;
+      eligible[s] = wait_vec[s] && (!ref_capped[s] || !other_waits);
+    end
+    older_eligible = '0;
+    granted_eligible = 1'b0;
+    for (int g = 0; g < N; g++) begin
+      if (wf_grant[g]) begin
+        granted_eligible = eligible[g];
+        for (int s = 0; s < N; s++) older_eligible[s] = eligible[s] && older[s*N+g];
+      end
+    end
+    // a walker newly held by a requester past its limit while another waited
+    over_limit = 1'b0;
+    for (int w = 0; w < W; w++) begin
+      if (walker_held[w] && !held_before[w] && held_by(owner[w]) > LIMIT) begin
+        for (int s = 0; s < N; s++) begin
+          if (wait_before[s] && slot_rid[s*`SK_RID_W+:`SK_RID_W] != owner[w]) over_limit = 1'b1;
+        end
+      end
+    end
+    new_capped = held_by(new_rid) >= LIMIT;
+    new_near = held_by(new_rid) >= LIMIT - 1;
+  end
+
+  // a reservation goes to the oldest eligible waiting slot, and only then
+  a_rsv_offer :
+  assert property (ww_any == (eligible != '0));
+  a_rsv_onehot :
+  assert property (wf_valid |-> $onehot(wf_grant));
+  a_rsv_eligible :
+  assert property (wf_valid |-> granted_eligible);
+  a_rsv_oldest :
+  assert property (wf_valid |-> older_eligible == '0);
+  a_capped_exact :
+  assert property ((wait_vec & (capped ^ ref_capped)) == '0);
+
+  // a new miss may start only when no eligible slot waits and its requester
+  // is under the limit or nothing waits
+  a_start_ok :
+  assert property (new_start_ok |-> eligible == '0 && (!new_capped || wait_vec == '0));
+  a_start_ok_extra :
+  assert property (new_start_ok_extra |-> eligible == '0 && (!new_near || wait_vec == '0));
+
+  // a reservation and a start never name their owners in the same cycle
+  a_owner_once :
+  assert property (wf_valid |=> !(start_valid && !walker_held[start_walker]));
+
+  // no requester is given a walker past its fourth while another one waits
+  a_walker_limit :
+  assert property (!over_limit);
+
+endmodule
+
+bind sk_req_walker sk_req_walker_sva u_walker_sva (.*);

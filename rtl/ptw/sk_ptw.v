@@ -18,6 +18,8 @@ module sk_ptw (
     input wire [`SK_DEPTH_W-1:0] wr_s2_depth,
     input wire [`SK_PPN_W-1:0] wr_pt_ptr,
     input wire wr_stale,
+    input wire wr_start_ok,
+    input wire wr_start_ok_extra,
     output wire wa_valid,
     output wire [`SK_SLOT_W-1:0] wa_slot,
     output wire [`SK_WACK_W-1:0] wa_kind,
@@ -29,8 +31,7 @@ module sk_ptw (
     output wire wa_r,
     output wire wa_w,
     input wire ww_any,
-    output wire wcap_valid,
-    output wire [`SK_RID_W-1:0] wcap_rid,
+    output wire [`SK_WALKERS-1:0] walker_held,
     output wire wf_valid,
     output wire [`SK_WALKER_W-1:0] wf_walker,
     output wire dl_valid,
@@ -212,6 +213,8 @@ module sk_ptw (
   reg [`SK_RS_W_ALL-1:0] r6_res_reg;
   reg rel6_valid_reg;
   reg [`SK_RID_W-1:0] rel6_rid_reg;
+  reg dl_valid_reg;
+  reg dl_rewait_reg;
 
   wire rd_stolen;
   wire rd_contained;
@@ -257,8 +260,16 @@ module sk_ptw (
   wire [N-1:0] res_pick = lowest(res_hit);
   wire [N-1:0] free_pick = lowest(free_avail);
 
-  // a new miss takes a free walker only while no older miss waits for one
-  wire can_start = (|free_avail) && !ww_any && !rd_stolen;
+  // a new miss starts no walker while a slot is answered WAIT or sent back to
+  // waiting, because such a slot waits only from the next cycle. a start being
+  // answered does not count in sk_req yet, so one of the same rid takes the
+  // limit with one more walker
+  wire wait_entering = (r6_valid_reg && r6_kind_reg == `SK_WACK_WAIT) ||
+      (dl_valid_reg && dl_rewait_reg);
+  wire start_same_rid = r6_valid_reg && r6_kind_reg == `SK_WACK_START && !r6_rsv_reg &&
+      r6_rid_reg == wr_rid;
+  wire start_allowed = start_same_rid ? wr_start_ok_extra : wr_start_ok;
+  wire can_start = (|free_avail) && start_allowed && !rd_stolen && !wait_entering;
 
   reg [`SK_WACK_W-1:0] ask_kind;
   reg [WI-1:0] ask_walker;
@@ -342,64 +353,15 @@ module sk_ptw (
   assign join_own   = (commit_join && r6_join_own_reg) ? r6_walker_bit : {N{1'b0}};
   assign release_en = release_now | release_late;
 
-  // reservation for the oldest waiting miss
-  reg wf_last_reg;
+  // reservation of a free walker for the oldest eligible waiting miss
   wire [N-1:0] wf_cand = w_free & ~start_pending;
-  wire wf_fire = run_reg && ww_any && !wf_last_reg && (|wf_cand);
+  wire wf_fire = run_reg && ww_any && (|wf_cand);
   wire [N-1:0] wf_pick = lowest(wf_cand);
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      wf_last_reg <= 1'b0;
-    end else begin
-      wf_last_reg <= wf_fire;
-    end
-  end
-
-  assign reserve_en = wf_fire ? wf_pick : {N{1'b0}};
-  assign wf_valid   = wf_fire;
-  assign wf_walker  = onehot_index(wf_pick);
-
-  // a requester that holds four walkers is passed over for a freed walker
-  // while misses of other requesters wait, and at most one can at a time
-  localparam CAP_WALKERS = 4;
-  // the count also holds the limit when there are fewer walkers than that
-  localparam CAP_COUNT_W = (WI > 2) ? WI + 1 : 3;
-  wire [N-1:0] w_busy = ~w_free & ~w_rsv;
-  reg [N-1:0] cap_hold;
-  reg [CAP_COUNT_W-1:0] cap_count;
-  integer cap_i;
-  integer cap_j;
-
-  always @(*) begin
-    for (cap_i = 0; cap_i < N; cap_i = cap_i + 1) begin
-      cap_count = {CAP_COUNT_W{1'b0}};
-      for (cap_j = 0; cap_j < N; cap_j = cap_j + 1) begin
-        cap_count = cap_count + {{(CAP_COUNT_W - 1) {1'b0}}, w_busy[cap_j] &&
-            (w_rid[cap_j*`SK_RID_W+:`SK_RID_W] == w_rid[cap_i*`SK_RID_W+:`SK_RID_W])};
-      end
-      cap_hold[cap_i] = w_busy[cap_i] && (cap_count >= CAP_WALKERS);
-    end
-  end
-
-  wire [WI-1:0] cap_index = onehot_index(lowest(cap_hold));
-  reg wcap_valid_reg;
-  reg [`SK_RID_W-1:0] wcap_rid_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      wcap_valid_reg <= 1'b0;
-    end else begin
-      wcap_valid_reg <= |cap_hold;
-    end
-  end
-
-  always @(posedge clk) begin
-    wcap_rid_reg <= w_rid[cap_index*`SK_RID_W+:`SK_RID_W];
-  end
-
-  assign wcap_valid = wcap_valid_reg;
-  assign wcap_rid   = wcap_rid_reg;
+  assign reserve_en  = wf_fire ? wf_pick : {N{1'b0}};
+  assign wf_valid    = wf_fire;
+  assign wf_walker   = onehot_index(wf_pick);
+  assign walker_held = ~w_free;
 
   // pasid context requests
   wire [N-1:0] pc_grant;
@@ -504,10 +466,8 @@ module sk_ptw (
 
   // delivery
   wire [N-1:0] dl_grant;
-  reg dl_valid_reg;
   reg [WI-1:0] dl_walker_reg;
   reg [`SK_RS_W_ALL-1:0] dl_res_reg;
-  reg dl_rewait_reg;
   reg [`SK_RID_W-1:0] dl_rid_reg;
   wire dl_load = |w_need_dl;
 

@@ -5,6 +5,7 @@ rtl/req/sk_req_oldest.v
 rtl/req/sk_req_result.v
 rtl/req/sk_req_check.v
 rtl/req/sk_req_slot.v
+rtl/req/sk_req_walker.v
 rtl/req/sk_req_table.v
 rtl/req/sk_req_entry.v
 rtl/req/sk_req_pipe.v

@@ -84,6 +84,8 @@ module sk_req (
     output wire [`SK_DEPTH_W-1:0] wr_s2_depth,
     output wire [`SK_PPN_W-1:0] wr_pt_ptr,
     output wire wr_stale,
+    output wire wr_start_ok,
+    output wire wr_start_ok_extra,
     input wire wa_valid,
     input wire [`SK_SLOT_W-1:0] wa_slot,
     input wire [`SK_WACK_W-1:0] wa_kind,
@@ -95,9 +97,8 @@ module sk_req (
     input wire wa_r,
     input wire wa_w,
     output wire ww_any,
+    input wire [`SK_WALKERS-1:0] walker_held,
     input wire wf_valid,
-    input wire wcap_valid,
-    input wire [`SK_RID_W-1:0] wcap_rid,
     input wire [`SK_WALKER_W-1:0] wf_walker,
     input wire dl_valid,
     input wire [`SK_WALKER_W-1:0] dl_walker,
@@ -200,6 +201,7 @@ module sk_req (
   wire [     `SK_CBUFS-1:0] pipe_buf_users;
   wire [     `SK_CBUFS-1:0] slot_buf_users;
   wire                      cm_sent_last;
+  // rid of the request in cycle 6, whose walk answer is on wa
   wire [     `SK_RID_W-1:0] cm_rid_last;
 
   wire [     `SK_SLOTS-1:0] pred_wait_vec;
@@ -380,9 +382,6 @@ module sk_req (
       .wr_s2_depth   (wr_s2_depth),
       .wr_pt_ptr     (wr_pt_ptr),
       .wr_stale      (wr_stale),
-      .wf_valid      (wf_valid),
-      .wf_walker     (wf_walker),
-      .ww_any        (ww_any),
       .avail_busy    (avail_busy),
       .pipe_buf_users(pipe_buf_users),
       .cm_sent_last  (cm_sent_last),
@@ -465,10 +464,15 @@ module sk_req (
       .dl_w              (dl_w),
       .dl_rewait_others  (dl_rewait_others),
       .dl_rid            (dl_rid),
+      .walker_held       (walker_held),
       .wf_valid          (wf_valid),
-      .wcap_valid        (wcap_valid),
-      .wcap_rid          (wcap_rid),
       .wf_walker         (wf_walker),
+      .start_valid       (wa_valid && wa_kind == `SK_WACK_START),
+      .start_walker      (wa_walker),
+      .start_rid         (cm_rid_last),
+      .new_rid           (wr_rid),
+      .new_start_ok      (wr_start_ok),
+      .new_start_ok_extra(wr_start_ok_extra),
       .push_valid        (push_valid),
       .push_slot         (push_slot),
       .pop_valid         (pop_valid),

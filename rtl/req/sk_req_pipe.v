@@ -101,10 +101,6 @@ module sk_req_pipe (
     output wire [   `SK_PPN_W-1:0] wr_pt_ptr,
     output wire                    wr_stale,
 
-    input wire                    wf_valid,
-    input wire [`SK_WALKER_W-1:0] wf_walker,
-    input wire                    ww_any,
-
     output wire                 avail_busy,
     output wire [`SK_CBUFS-1:0] pipe_buf_users,
     output wire                 cm_sent_last,
@@ -513,43 +509,12 @@ module sk_req_pipe (
   assign wr_pt_ptr = p5_pt_ptr_reg;
   assign wr_stale = p5_stale_reg || inv_window;
 
-  // reservations that found no waiting slot go back through the release
-  // pulse in a cycle whose replay holds none
-  reg [`SK_WALKERS-1:0] spare_reg;
-  wire [`SK_WALKERS-1:0] spare_first = spare_reg & ~(spare_reg - 1'b1);
-  reg [`SK_WALKER_W-1:0] spare_walker;
-  integer k;
-  always @(*) begin
-    spare_walker = {`SK_WALKER_W{1'b0}};
-    for (k = 0; k < `SK_WALKERS; k = k + 1) begin
-      if (spare_first[k]) begin
-        spare_walker = spare_walker | k[`SK_WALKER_W-1:0];
-      end
-    end
-  end
-
+  // a replay that holds a reservation and needs no walk hands the walker back
   wire rsv_here = p5_valid_reg && p5_rsv_valid_reg;
-  wire spare_release = !rsv_here && (|spare_reg);
-  wire spare_hit = wf_valid && !ww_any;
-  reg [`SK_WALKERS-1:0] spare_add;
-  integer w;
-  always @(*) begin
-    for (w = 0; w < `SK_WALKERS; w = w + 1) begin
-      spare_add[w] = spare_hit && wf_walker == w[`SK_WALKER_W-1:0];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      spare_reg <= {`SK_WALKERS{1'b0}};
-    end else begin
-      spare_reg <= (spare_reg & ~(spare_first &{`SK_WALKERS{spare_release}})) | spare_add;
-    end
-  end
 
   assign wr_rsv_valid   = wr_valid && p5_rsv_valid_reg;
-  assign wr_rsv_release = (rsv_here && !wr_valid) || spare_release;
-  assign wr_rsv_walker  = rsv_here ? p5_rsv_walker_reg : spare_walker;
+  assign wr_rsv_release = rsv_here && !wr_valid;
+  assign wr_rsv_walker  = p5_rsv_walker_reg;
 
   // cycle 6, the acknowledgement cycle
   reg p6_cm_reg;

@@ -86,10 +86,15 @@ module sk_req_table #(
     input wire                    dl_rewait_others,
     input wire [   `SK_RID_W-1:0] dl_rid,
 
-    input wire                    wf_valid,
-    input wire                    wcap_valid,
-    input wire [   `SK_RID_W-1:0] wcap_rid,
-    input wire [`SK_WALKER_W-1:0] wf_walker,
+    input  wire [ `SK_WALKERS-1:0] walker_held,
+    input  wire                    wf_valid,
+    input  wire [`SK_WALKER_W-1:0] wf_walker,
+    input  wire                    start_valid,
+    input  wire [`SK_WALKER_W-1:0] start_walker,
+    input  wire [   `SK_RID_W-1:0] start_rid,
+    input  wire [   `SK_RID_W-1:0] new_rid,
+    output wire                    new_start_ok,
+    output wire                    new_start_ok_extra,
 
     input wire                  push_valid,
     input wire [`SK_SLOT_W-1:0] push_slot,
@@ -392,35 +397,28 @@ module sk_req_table #(
       })
   );
 
-  // walker reservation for the oldest waiting slot
-  wire [N-1:0] ww_sel;
-
-  // slots of a requester that holds four walkers wait behind the others
-  reg [N-1:0] ww_capped_reg;
-  integer cap_slot;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ww_capped_reg <= {N{1'b0}};
-    end else begin
-      for (cap_slot = 0; cap_slot < N; cap_slot = cap_slot + 1) begin
-        ww_capped_reg[cap_slot] <= wcap_valid &&
-            (slot_rid[cap_slot*`SK_RID_W+:`SK_RID_W] == wcap_rid);
-      end
-    end
-  end
-
-  wire [N-1:0] ww_open = st_walker_wait & ~ww_capped_reg;
-  wire [N-1:0] ww_cand = (|ww_open) ? ww_open : st_walker_wait;
-
-  sk_req_oldest u_ww_oldest (
-      .cand (ww_cand),
-      .older(older),
-      .sel  (ww_sel),
-      .any  (ww_any)
+  // walker reservation for the oldest eligible waiting slot
+  sk_req_walker u_walker (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .alloc_valid       (alloc_valid),
+      .alloc_slot        (alloc_slot),
+      .alloc_rid         (alloc_rid),
+      .slot_rid          (slot_rid),
+      .wait_vec          (st_walker_wait),
+      .older             (older),
+      .walker_held       (walker_held),
+      .wf_valid          (wf_valid),
+      .wf_walker         (wf_walker),
+      .start_valid       (start_valid),
+      .start_walker      (start_walker),
+      .start_rid         (start_rid),
+      .new_rid           (new_rid),
+      .new_start_ok      (new_start_ok),
+      .new_start_ok_extra(new_start_ok_extra),
+      .ww_any            (ww_any),
+      .wf_grant          (wf_grant)
   );
-
-  assign wf_grant = ww_sel & {N{wf_valid}};
 
   // parked results whose predecessor has left, oldest first
   wire [N-1:0] park_sel;

@@ -42,6 +42,9 @@ module tb_ptw;
   logic wa_r;
   logic wa_w;
   logic ww_any = 1'b0;
+  logic wr_start_ok = 1'b1;
+  logic wr_start_ok_extra = 1'b1;
+  logic [`SK_WALKERS-1:0] walker_held;
   logic wf_valid;
   logic [`SK_WALKER_W-1:0] wf_walker;
   logic dl_valid;
@@ -124,6 +127,8 @@ module tb_ptw;
       .wr_s2_depth          (wr_s2_depth),
       .wr_pt_ptr            (wr_pt_ptr),
       .wr_stale             (wr_stale),
+      .wr_start_ok          (wr_start_ok),
+      .wr_start_ok_extra    (wr_start_ok_extra),
       .wa_valid             (wa_valid),
       .wa_slot              (wa_slot),
       .wa_kind              (wa_kind),
@@ -135,6 +140,7 @@ module tb_ptw;
       .wa_r                 (wa_r),
       .wa_w                 (wa_w),
       .ww_any               (ww_any),
+      .walker_held          (walker_held),
       .wf_valid             (wf_valid),
       .wf_walker            (wf_walker),
       .dl_valid             (dl_valid),
@@ -644,6 +650,8 @@ module tb_ptw;
       if (!hold_wr) wr_valid <= 1'b0;
       wr_rsv_release <= 1'b0;
       ww_any <= 1'b0;
+      wr_start_ok <= 1'b1;
+      wr_start_ok_extra <= 1'b1;
       fp_valid <= 1'b0;
       pc_rsp_valid <= 1'b0;
       fl_ready <= 1'b0;
@@ -775,6 +783,8 @@ module tb_ptw;
         wr_stale <= rq.stale;
       end
       ww_any   <= waitq.size() != 0;
+      wr_start_ok <= waitq.size() == 0;
+      wr_start_ok_extra <= waitq.size() == 0;
 
       fp_valid <= 1'b0;
       if (fp_q.size() != 0 && fp_q[0].due <= cycle) begin

@@ -13,6 +13,8 @@ module req_ptw_bfm (
     input wire [   `SK_DOM_W-1:0] wr_domain,
     input wire [ `SK_PASID_W-1:0] wr_pasid,
     input wire [   `SK_VPN_W-1:0] wr_vpn,
+    input wire                    wr_start_ok,
+    input wire                    wr_start_ok_extra,
 
     output logic                    wa_valid,
     output logic [  `SK_SLOT_W-1:0] wa_slot,
@@ -26,6 +28,7 @@ module req_ptw_bfm (
     output logic                    wa_w,
 
     input  wire                     ww_any,
+    output logic [ `SK_WALKERS-1:0] walker_held,
     output logic                    wf_valid,
     output logic [`SK_WALKER_W-1:0] wf_walker,
 
@@ -82,6 +85,20 @@ module req_ptw_bfm (
   int cut;
   int spare_releases;
 
+  // a free walker is reserved in the cycle a slot waits, as sk_ptw does it
+  logic [`SK_WALKERS-1:0] free_vec;
+  logic [`SK_WALKERS-1:0] started_now;
+  always_comb begin
+    wf_valid  = 1'b0;
+    wf_walker = '0;
+    for (int w = `SK_WALKERS - 1; w >= 0; w--) begin
+      if (free_vec[w]) begin
+        wf_valid  = rst_n && ww_any;
+        wf_walker = w;
+      end
+    end
+  end
+
   function automatic map_t walk_map(input logic [`SK_DOM_W-1:0] domain,
                                     input logic [`SK_PASID_W-1:0] pasid,
                                     input logic [`SK_VPN_W-1:0] vpn);
@@ -98,8 +115,10 @@ module req_ptw_bfm (
     now <= now + 1;
     if (!rst_n) begin
       wa_valid <= 0;
-      wf_valid <= 0;
       dl_valid <= 0;
+      free_vec <= '1;
+      walker_held <= '0;
+      started_now <= '0;
       for (int w = 0; w < `SK_WALKERS; w++) begin
         walker[w].state  = W_FREE;
         walker[w].recent = 0;
@@ -107,7 +126,22 @@ module req_ptw_bfm (
       for (int s = 0; s < `SK_SLOTS; s++) contained_answer[s] = 0;
     end else begin
       bit rid_contained;
+      bit wait_entering;
+      bit start_same_rid;
+      bit [`SK_WALKERS-1:0] start_mask;
+      start_mask = '0;
       rid_contained = now >= contain_at && now < contain_until;
+      // slots answered WAIT or sent back in this cycle wait from the next one
+      wait_entering = (wa_valid && wa_kind == `SK_WACK_WAIT) || (dl_valid && dl_rewait_others);
+      start_same_rid = wa_valid && wa_kind == `SK_WACK_START && started_now != '0 &&
+          walker[wa_walker].rid == wr_rid;
+
+      if (wf_valid) begin
+        if (walker[wf_walker].state != W_FREE)
+          $error("ptw: reservation of walker %0d that is not free", wf_walker);
+        walker[wf_walker].state = W_RESERVED;
+        walker[wf_walker].reserved_at = now;
+      end
 
       // release of a reservation
       if (wr_rsv_release) begin
@@ -169,9 +203,11 @@ module req_ptw_bfm (
         end else if (($urandom % 100) < result_percent && !wr_rsv_valid) begin
           wa_kind <= `SK_WACK_RESULT;
           results++;
-        end else if (start >= 0 && (wr_rsv_valid || !ww_any || ($urandom % 4) == 0)) begin
+        end else if (start >= 0 && (wr_rsv_valid || (!wait_entering &&
+                                    (start_same_rid ? wr_start_ok_extra : wr_start_ok)))) begin
           wa_kind   <= `SK_WACK_START;
           wa_walker <= start;
+          if (!wr_rsv_valid) start_mask[start] = 1'b1;
           walker[start].state = W_BUSY;
           walker[start].done_at = now + walk_min + ($urandom % walk_max);
           walker[start].rid = wr_rid;
@@ -223,19 +259,12 @@ module req_ptw_bfm (
         end
       end
 
-      // a free walker goes to the oldest waiting slot
-      wf_valid <= 0;
-      if (ww_any) begin
-        int pick;
-        pick = -1;
-        for (int w = 0; w < `SK_WALKERS; w++) if (walker[w].state == W_FREE && pick < 0) pick = w;
-        if (pick >= 0) begin
-          walker[pick].state = W_RESERVED;
-          walker[pick].reserved_at = now;
-          wf_valid  <= 1;
-          wf_walker <= pick;
-        end
+      // a walker started for a new miss counts from the cycle after its answer
+      for (int w = 0; w < `SK_WALKERS; w++) begin
+        free_vec[w] <= walker[w].state == W_FREE;
+        walker_held[w] <= walker[w].state != W_FREE && !start_mask[w];
       end
+      started_now <= start_mask;
 
       for (int w = 0; w < `SK_WALKERS; w++)
       if (walker[w].state == W_RESERVED && now - walker[w].reserved_at > 200)

@@ -105,6 +105,9 @@ module tb_req;
   wire wa_r;
   wire wa_w;
   wire ww_any;
+  wire wr_start_ok;
+  wire wr_start_ok_extra;
+  wire [`SK_WALKERS-1:0] walker_held;
   wire wf_valid;
   wire [`SK_WALKER_W-1:0] wf_walker;
   wire dl_valid;
@@ -218,6 +221,8 @@ module tb_req;
       .wr_s2_depth      (wr_s2_depth),
       .wr_pt_ptr        (wr_pt_ptr),
       .wr_stale         (wr_stale),
+      .wr_start_ok      (wr_start_ok),
+      .wr_start_ok_extra(wr_start_ok_extra),
       .wa_valid         (wa_valid),
       .wa_slot          (wa_slot),
       .wa_kind          (wa_kind),
@@ -229,9 +234,8 @@ module tb_req;
       .wa_r             (wa_r),
       .wa_w             (wa_w),
       .ww_any           (ww_any),
+      .walker_held      (walker_held),
       .wf_valid         (wf_valid),
-      .wcap_valid       (1'b0),
-      .wcap_rid         ({`SK_RID_W{1'b0}}),
       .wf_walker        (wf_walker),
       .dl_valid         (dl_valid),
       .dl_walker        (dl_walker),
@@ -330,6 +334,8 @@ module tb_req;
       .wr_domain       (wr_domain),
       .wr_pasid        (wr_pasid),
       .wr_vpn          (wr_vpn),
+      .wr_start_ok     (wr_start_ok),
+      .wr_start_ok_extra(wr_start_ok_extra),
       .wa_valid        (wa_valid),
       .wa_slot         (wa_slot),
       .wa_kind         (wa_kind),
@@ -341,6 +347,7 @@ module tb_req;
       .wa_r            (wa_r),
       .wa_w            (wa_w),
       .ww_any          (ww_any),
+      .walker_held     (walker_held),
       .wf_valid        (wf_valid),
       .wf_walker       (wf_walker),
       .dl_valid        (dl_valid),
@@ -829,11 +836,9 @@ module tb_req;
         );
       if (wr_rsv_release)
         $display(
-            "%0d rsv release %0d spare %b here %0d",
+            "%0d rsv release %0d",
             now,
-            wr_rsv_walker,
-            u_dut.u_pipe.spare_reg,
-            u_dut.u_pipe.rsv_here
+            wr_rsv_walker
         );
       if (wa_valid)
         $display("%0d wa slot %0d kind %0d walker %0d", now, wa_slot, wa_kind, wa_walker);
