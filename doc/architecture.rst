@@ -23,8 +23,10 @@ Units
      - state
    * - ``sk_req``
      - Entry arbiter, request slots, stream order, request checks, response
-       and release ports, ATS answers, invalidation epochs and fences.
-     - Slot table, stream links, per-tag release state, epoch counters.
+       and release ports, ATS answers, invalidation epochs and fences,
+       walker reservation.
+     - Slot table, stream links, per-tag release state, epoch counters,
+       walker owners.
    * - ``sk_ctx``
      - Device-entry cache (64), PASID-context cache (128), context fetch
        engine with four buffers, entry checks.
@@ -34,7 +36,7 @@ Units
      - Micro-TLB in flops, IOTLB tags and data in eight RAMs, IOTLB valid
        bits in flops.
    * - ``sk_ptw``
-     - Eight walkers on one step engine, walker allocation and joins, nested
+     - Eight walkers on one step engine, walker starts and joins, nested
        walks, walk cache (256), fault classification, fault containment.
      - Walker registers, walk-cache RAM, fault counts, containment bits.
    * - ``sk_cmd``
@@ -174,28 +176,53 @@ A lookup in a translating mode that misses both TLBs sends a walk request to
    * - answer
      - meaning
    * - START
-     - A free walker starts on the request.
+     - The replay's reserved walker, or a free walker that the request may
+       take (see below), starts on the request.
    * - JOIN
      - A walker that is open, not stale and working on the same domain,
        PASID and 4 KiB page takes the slot.
    * - RESULT
      - A walker that has closed and still keeps its key answers at once.
    * - WAIT
-     - No walker can be given, and the slot waits.
+     - No walker can be given, and the slot waits from the next cycle.
    * - CONTAINED
      - The RID is contained, and the slot faults without a walk.
 
-When a walker frees while slots wait, it is reserved for the oldest waiting
-slot in the cycle it frees, and that slot replays through the pipeline with
-the reservation. A miss is answered WAIT rather than START while any slot
-waits for a walker or has a WAIT answer on its way, so a walker that frees in
-the cycle of a WAIT answer is reserved for that slot a cycle later instead of
-going to the next miss. A new miss can therefore never take a walker that an
-older one waits for. The replay re-reads the device entry, so an invalidation
-that completed while the slot waited is seen. One RID holds at most four
-walkers while misses of other RIDs wait. ``sk_ptw`` names the RID that holds
-four busy walkers, and the reservation then goes to the oldest waiting slot
-of another RID, or to the oldest of that RID when no other waits.
+Reservations are made in ``sk_req_walker``, part of ``sk_req``. In every
+cycle in which ``sk_ptw`` has a free walker and an eligible slot waits,
+``sk_ptw`` reserves its lowest free walker (``wf_valid``) and the oldest
+eligible waiting slot takes it in the same cycle. That slot replays through
+the pipeline with the reservation, and the replay re-reads the device entry,
+so an invalidation that completed while the slot waited is seen. A walker is
+reserved in the first cycle in which it is free, whatever ended its walk,
+and walkers that free together are reserved one per cycle.
+
+Eligibility is exact in every cycle. ``sk_req_walker`` keeps the owner RID
+of each walker, written from the reserved slot's RID or from the RID of a
+START answer, and one bit per slot and walker that is set when the walker's
+owner is the slot's RID. The bit is written for every slot when the walker
+gets an owner, and for every walker when the slot is taken. ``sk_ptw`` sends
+which walkers are held (``walker_held``, reserved or walking). The walkers
+of each owner are counted over the eight walkers, and a slot is capped when
+one of the walkers it matches is held by an owner with four or more. A
+capped slot is eligible only while every waiting slot is of its own RID.
+Because at most two RIDs can hold four of eight walkers, two capped RIDs
+waiting together leave no eligible slot. The owner of a walker reserved in
+one cycle is known only in the next, from the registered RID of the slot
+that took it, so in that cycle the walker's bits are compared against that
+RID directly and written at the end of the cycle. The eligible slots then go
+to a 64-way oldest-first select, the same as the parking select.
+
+A new miss may start a free walker only when ``sk_req`` allows it
+(``wr_start_ok``) and no slot is answered WAIT or sent back to waiting by a
+delivery in the same cycle, because such a slot waits only from the next
+cycle. ``sk_req`` allows a start when no eligible slot waits and the miss's
+RID holds fewer than four walkers or no slot waits. A walker started in the
+answer cycle counts in ``sk_req`` only from the next cycle, so a miss of the
+same RID in that cycle uses ``wr_start_ok_extra``, which counts one walker
+more. A reservation needs an eligible waiting slot and a start needs none,
+so the two never meet in one cycle, and the one-cycle gap in the counts
+never lets a fifth walker through.
 
 A walker closes to joins one cycle before it delivers, so a join cannot land
 after the delivery list was taken. Its result is known from the closing cycle
@@ -647,6 +674,13 @@ Walk channels
        context fields, and a walker started for it is stale. With
        ``wr_rsv_valid`` the slot is the replay that holds the reservation of
        ``wr_rsv_walker``.
+   * - ``wr_start_ok``, ``wr_start_ok_extra``
+     - ``sk_req`` to ``sk_ptw``
+     - With ``wr_valid``. No eligible slot waits, and the request's RID holds
+       fewer than four walkers, or fewer than three for
+       ``wr_start_ok_extra``, or no slot waits. A request without a
+       reservation may start a free walker only with this signal, and with
+       ``wr_start_ok_extra`` when a START for its RID is being answered.
    * - ``wr_rsv_release``, ``wr_rsv_walker``
      - ``sk_req`` to ``sk_ptw``
      - Pulse in cycle 5 when a replay that holds a reservation needs no walk
@@ -660,16 +694,17 @@ Walk channels
        the slot as an I/O page fault with the containment reason.
    * - ``ww_any``
      - ``sk_req`` to ``sk_ptw``
-     - At least one slot waits for a walker.
-   * - ``wcap_valid``, ``wcap_rid``
+     - At least one eligible slot waits for a walker.
+   * - ``walker_held``
      - ``sk_ptw`` to ``sk_req``
-     - Registered. A RID holds four or more busy walkers, and its waiting
-       slots are passed over for a reservation while other slots wait.
+     - One bit per walker, from its state register. The walker is reserved
+       or walking, and counts against its owner.
    * - ``wf_valid``, ``wf_walker``
      - ``sk_ptw`` to ``sk_req``
-     - Pulse when the walker is free and reserved for the oldest waiting
-       slot, which ``sk_req`` replays with ``wr_rsv_valid``. Sent only while
-       ``ww_any`` is high.
+     - Pulse in every cycle in which ``ww_any`` is high and a walker is free
+       and not being started. The lowest such walker is reserved for the
+       oldest eligible waiting slot, which ``sk_req`` replays with
+       ``wr_rsv_valid``.
    * - ``dl_valid``, ``dl_walker``, ``dl_status``, ``dl_reason``, ``dl_ppn``,
        ``dl_size``, ``dl_r``, ``dl_w``, ``dl_rewait_others``, ``dl_rid``
      - ``sk_ptw`` to ``sk_req``
@@ -909,8 +944,9 @@ The model found three faults in the rules as first written, now fixed under
   result, so it started a second walk of the page. A walker now gives RESULT
   from its closing cycle on (test ``miss_in_close_cycle``).
 - A walker that freed in the cycle a miss was answered WAIT went to the next
-  miss, a cycle before the waiting slot could claim it. A WAIT answer on its
-  way now counts as a waiting miss (test ``walker_free_at_wait``).
+  miss, a cycle before the waiting slot could claim it. A miss now starts no
+  walker in a cycle in which another is answered WAIT (test
+  ``walker_free_at_wait``).
 - Read as "free once the fill is past cycle 3", the hold after delivery let a
   lookup that entered one cycle ahead of the fill start a second walk. The
   hold now lasts through the fill's cycle 4 (test ``miss_behind_fill``).

@@ -676,31 +676,42 @@ Walkers
 
 A request that misses both TLBs in a translating mode needs a walk. It joins
 a walk in progress for the same domain, PASID and 4 KiB page while that walk
-can still take it, and otherwise it needs one of the eight walkers. A request
-that finds no walker it may take waits for one. A walker counts against the
-RID of the request it was reserved or started for, from that cycle until the
-walker frees.
+can still take it, and otherwise it needs one of the eight walkers. The walk
+request of a lookup is made in its cycle 5 and answered in cycle 6, where
+cycles count from the request handshake, or from the entry of a replay. A
+request that finds no walker it may take waits for one. It waits from the
+cycle after its answer, or from the cycle after the delivery that sends it
+back to waiting, until a walker is reserved for it.
 
-A waiting request is eligible when its RID holds fewer than four walkers, or
-when no request of another RID waits for a walker. Walkers are given out by
-three rules:
+A walker is held from the cycle after it is reserved, or after the answer
+that starts it for a new miss, until it frees, and it counts against the RID
+of the request it was reserved or started for. A waiting request is eligible
+when its RID holds fewer than four walkers, or when no request of another
+RID waits for a walker. Walkers are given out by three rules:
 
-- A walker that frees goes to the oldest eligible waiting request, however
-  its walk ended (translation, fault, hardware error, stale end or
-  containment). Age is the order of acceptance on ``s_req``. When several
-  walkers free together, each goes to the oldest eligible request that is
-  left once the earlier ones have been counted against their RIDs.
-- A request that is not waiting takes a free walker only when no eligible
-  request waits.
-- No RID holds more than four walkers while a request of another RID waits
-  for a walker.
+- In every cycle in which a walker is free and an eligible request waits, one
+  free walker is reserved for the oldest eligible waiting request, and the
+  request replays with it. Age is the order of acceptance on ``s_req``. A
+  walker is therefore reserved in the first cycle in which it is free,
+  however its walk ended (translation, fault, hardware error, stale end,
+  containment or reset). Walkers that free in the same cycle are reserved
+  one per cycle, each for the oldest eligible request left at that point.
+- A replay that holds a reservation starts that walker unless it joins a
+  walk or takes a result. Any other lookup starts a free walker in cycle 6
+  only when, in its cycle 5, no eligible request waits, no other request is
+  answered WAIT or sent back to waiting, and its RID holds fewer than four
+  walkers or no request waits. A walker being started in that cycle 5 for
+  the same RID counts as held.
+- No RID is given a walker beyond its fourth while a request of another RID
+  waits for a walker. A RID holds more than four only with walkers it was
+  given while no other RID waited.
 
 When every waiting request belongs to a RID that holds four walkers and
-requests of two or more RIDs wait, a freed walker stays free until a walker
-of one of those RIDs frees or a request of another RID arrives. The first
-table read of a request's walk therefore comes before the first table read
-of any younger request that took a walker later, unless the older request's
-RID was at its limit when that walker was given.
+requests of two or more RIDs wait, a free walker stays free until a walker of
+one of those RIDs frees or a request of another RID arrives. A waiting
+request is therefore given a walker before any younger request that takes
+one after it started waiting, unless its RID was at its limit when that
+walker was given, and its walk starts first.
 
 Fault containment
 ~~~~~~~~~~~~~~~~~
