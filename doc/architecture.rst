@@ -188,41 +188,46 @@ A lookup in a translating mode that misses both TLBs sends a walk request to
    * - CONTAINED
      - The RID is contained, and the slot faults without a walk.
 
-Reservations are made in ``sk_req_walker``, part of ``sk_req``. In every
-cycle in which ``sk_ptw`` has a free walker and an eligible slot waits,
-``sk_ptw`` reserves its lowest free walker (``wf_valid``) and the oldest
-eligible waiting slot takes it in the same cycle. That slot replays through
-the pipeline with the reservation, and the replay re-reads the device entry,
-so an invalidation that completed while the slot waited is seen. A walker is
-reserved in the first cycle in which it is free, whatever ended its walk,
-and walkers that free together are reserved one per cycle.
+Reservations are made in ``sk_req_walker``, part of ``sk_req``. In a cycle
+in which ``sk_ptw`` has a free walker, an eligible slot waits and no
+reservation was made in the cycle before, ``sk_ptw`` reserves its lowest free
+walker (``wf_valid``) and the oldest eligible waiting slot takes it in the
+same cycle. That slot replays through the pipeline with the reservation, and
+the replay re-reads the device entry, so an invalidation that completed while
+the slot waited is seen.
 
-Eligibility is exact in every cycle. ``sk_req_walker`` keeps the owner RID
-of each walker, written from the reserved slot's RID or from the RID of a
-START answer, and one bit per slot and walker that is set when the walker's
-owner is the slot's RID. The bit is written for every slot when the walker
-gets an owner, and for every walker when the slot is taken. ``sk_ptw`` sends
-which walkers are held (``walker_held``, reserved or walking). The walkers
-of each owner are counted over the eight walkers, and a slot is capped when
-one of the walkers it matches is held by an owner with four or more. A
-capped slot is eligible only while every waiting slot is of its own RID.
-Because at most two RIDs can hold four of eight walkers, two capped RIDs
-waiting together leave no eligible slot. The owner of a walker reserved in
-one cycle is known only in the next, from the registered RID of the slot
-that took it, so in that cycle the walker's bits are compared against that
-RID directly and written at the end of the cycle. The eligible slots then go
-to a 64-way oldest-first select, the same as the parking select.
+``sk_req_walker`` keeps the owner RID of each walker, and one bit per slot
+and walker that is set when the walker's owner is the slot's RID. A walker's
+bits are written for every slot when it gets an owner, and a slot's bits for
+every walker when the slot is taken. ``sk_ptw`` sends which walkers are
+reserved or walking (``walker_held``). From these, the walkers of each owner
+are counted over the eight walkers, and the capped marks of the next cycle
+are registered, one per slot, with a second mark that tells the two capped
+RIDs apart (at most two RIDs can hold four of eight walkers). The waiting
+slots that are not capped are eligible. When every waiting slot is capped,
+they are all eligible if one RID is capped and none if two are. The eligible
+slots then go to a 64-way oldest-first select, the same as the parking
+select, so the cycle of the choice holds only registered marks.
+
+The marks are exact in every cycle but one kind. The owner of a reservation
+is the RID of the chosen slot, which is known only at the end of the cycle,
+so it is written a cycle later. ``sk_ptw`` makes no reservation in the cycle
+after one, and ``sk_req`` allows no start in it, so the marks of that cycle
+are never used. Because ``walker_held`` is registered before use, a walker
+counts through its first free cycle, as the interface specification defines
+it. The late count can delay a capped requester's next walker but never
+gives a fifth.
 
 A new miss may start a free walker only when ``sk_req`` allows it
 (``wr_start_ok``) and no slot is answered WAIT or sent back to waiting by a
 delivery in the same cycle, because such a slot waits only from the next
-cycle. ``sk_req`` allows a start when no eligible slot waits and the miss's
-RID holds fewer than four walkers or no slot waits. A walker started in the
-answer cycle counts in ``sk_req`` only from the next cycle, so a miss of the
-same RID in that cycle uses ``wr_start_ok_extra``, which counts one walker
-more. A reservation needs an eligible waiting slot and a start needs none,
-so the two never meet in one cycle, and the one-cycle gap in the counts
-never lets a fifth walker through.
+cycle. ``sk_req`` allows a start when no reservation was made in the cycle
+before, no eligible slot waits, and the miss's RID holds fewer than four
+walkers or no slot waits. A walker started in the answer cycle counts in
+``sk_req`` only from the next cycle, so a miss of the same RID in that cycle
+uses ``wr_start_ok_extra``, which counts one walker more. A reservation needs
+an eligible waiting slot and a start needs none, so the two never meet in one
+cycle.
 
 A walker closes to joins one cycle before it delivers, so a join cannot land
 after the delivery list was taken. Its result is known from the closing cycle
@@ -676,9 +681,10 @@ Walk channels
        ``wr_rsv_walker``.
    * - ``wr_start_ok``, ``wr_start_ok_extra``
      - ``sk_req`` to ``sk_ptw``
-     - With ``wr_valid``. No eligible slot waits, and the request's RID holds
-       fewer than four walkers, or fewer than three for
-       ``wr_start_ok_extra``, or no slot waits. A request without a
+     - With ``wr_valid``. No reservation was made in the cycle before, no
+       eligible slot waits, and the request's RID holds fewer than four
+       walkers, or fewer than three for ``wr_start_ok_extra``, or no slot
+       waits. A request without a
        reservation may start a free walker only with this signal, and with
        ``wr_start_ok_extra`` when a START for its RID is being answered.
    * - ``wr_rsv_release``, ``wr_rsv_walker``
@@ -698,13 +704,13 @@ Walk channels
    * - ``walker_held``
      - ``sk_ptw`` to ``sk_req``
      - One bit per walker, from its state register. The walker is reserved
-       or walking, and counts against its owner.
+       or walking. ``sk_req`` registers it before use.
    * - ``wf_valid``, ``wf_walker``
      - ``sk_ptw`` to ``sk_req``
-     - Pulse in every cycle in which ``ww_any`` is high and a walker is free
-       and not being started. The lowest such walker is reserved for the
-       oldest eligible waiting slot, which ``sk_req`` replays with
-       ``wr_rsv_valid``.
+     - Pulse in every cycle in which ``ww_any`` is high, a walker is free and
+       not being started, and no pulse was sent in the cycle before. The
+       lowest such walker is reserved for the oldest eligible waiting slot,
+       which ``sk_req`` replays with ``wr_rsv_valid``.
    * - ``dl_valid``, ``dl_walker``, ``dl_status``, ``dl_reason``, ``dl_ppn``,
        ``dl_size``, ``dl_r``, ``dl_w``, ``dl_rewait_others``, ``dl_rid``
      - ``sk_ptw`` to ``sk_req``

@@ -564,7 +564,7 @@ module sk_cover_walker (
     input logic                           clk,
     input logic                           rst_n,
     input logic [          `SK_SLOTS-1:0] wait_vec,
-    input logic [          `SK_SLOTS-1:0] capped,
+    input logic [          `SK_SLOTS-1:0] capped_reg,
     input logic [`SK_SLOTS*`SK_SLOTS-1:0] older,
     input logic                           wf_valid,
     input logic [          `SK_SLOTS-1:0] wf_grant
@@ -584,7 +584,7 @@ module sk_cover_walker (
     passed_over = 1'b0;
     for (int g = 0; g < N; g++) begin
       for (int s = 0; s < N; s++) begin
-        if (wf_grant[g] && wait_vec[s] && capped[s] && older[s*N+g]) passed_over = 1'b1;
+        if (wf_grant[g] && wait_vec[s] && capped_reg[s] && older[s*N+g]) passed_over = 1'b1;
       end
     end
   end

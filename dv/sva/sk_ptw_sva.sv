@@ -41,6 +41,7 @@ module sk_ptw_sva (
     input logic [`SK_PTW_N-1:0] w_rsv,
     input logic [`SK_PTW_N-1:0] start_pending,
     input logic run_reg,
+    input logic wf_last_reg,
     input logic [`SK_PTW_N-1:0] w_need_ar,
     input logic [`SK_PTW_N-1:0] w_need_dl,
     input logic [`SK_PTW_N-1:0] alloc_en,
@@ -105,7 +106,9 @@ module sk_ptw_sva (
   assert property (wf_valid |-> w_free[wf_walker]);
   // a free walker never stays free while an eligible miss waits
   a_wf_no_idle :
-  assert property (run_reg && ww_any && (w_free & ~start_pending) != '0 |-> wf_valid);
+  assert property (run_reg && ww_any && !wf_last_reg && (w_free & ~start_pending) != '0 |-> wf_valid);
+  a_wf_spaced :
+  assert property (wf_valid |=> !wf_valid);
   a_held :
   assert property (walker_held == ~w_free);
 

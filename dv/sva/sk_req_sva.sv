@@ -169,7 +169,8 @@ module sk_req_walker_sva (
     input logic [`SK_SLOTS*`SK_RID_W-1:0] slot_rid,
     input logic [          `SK_SLOTS-1:0] wait_vec,
     input logic [`SK_SLOTS*`SK_SLOTS-1:0] older,
-    input logic [          `SK_SLOTS-1:0] capped,
+    input logic [          `SK_SLOTS-1:0] capped_reg,
+    input logic                           pend_valid_reg,
 
     input logic [ `SK_WALKERS-1:0] walker_held,
     input logic                    wf_valid,
@@ -196,10 +197,14 @@ module sk_req_walker_sva (
   logic [`SK_RID_W-1:0] owner[W];
   logic [W-1:0] held_before;
   logic [N-1:0] wait_before;
+  logic owner_late;
 
+  // the cycle after a reservation or a start for a new miss, whose owner is
+  // not counted yet
   always @(posedge clk) begin
     held_before <= walker_held;
     wait_before <= wait_vec;
+    owner_late <= wf_valid || (start_valid && !walker_held[start_walker]);
     if (!rst_n) begin
       for (int w = 0; w < W; w++) owner[w] <= '0;
     end else begin
@@ -210,10 +215,12 @@ module sk_req_walker_sva (
     end
   end
 
+  // a walker counts from the cycle after its reservation or start through
+  // its first free cycle
   function automatic int held_by(logic [`SK_RID_W-1:0] rid);
     int count;
     count = 0;
-    for (int w = 0; w < W; w++) if (walker_held[w] && owner[w] == rid) count++;
+    for (int w = 0; w < W; w++) if ((walker_held[w] || held_before[w]) && owner[w] == rid) count++;
     return count;
   endfunction
 
@@ -270,9 +277,14 @@ module sk_req_walker_sva (
     new_near = held_by(new_rid) >= LIMIT - 1;
   end
 
-  // a reservation goes to the oldest eligible waiting slot, and only then
+  // a reservation goes to the oldest eligible waiting slot, and only then.
+  // the cycle after a reservation neither reserves nor starts a walker
   a_rsv_offer :
-  assert property (ww_any == (eligible != '0));
+  assert property (!owner_late |-> ww_any == (eligible != '0));
+  a_rsv_spaced :
+  assert property (owner_late |-> !wf_valid);
+  a_start_spaced :
+  assert property (pend_valid_reg |-> !new_start_ok && !new_start_ok_extra);
   a_rsv_onehot :
   assert property (wf_valid |-> $onehot(wf_grant));
   a_rsv_eligible :
@@ -280,7 +292,7 @@ module sk_req_walker_sva (
   a_rsv_oldest :
   assert property (wf_valid |-> older_eligible == '0);
   a_capped_exact :
-  assert property ((wait_vec & (capped ^ ref_capped)) == '0);
+  assert property (!owner_late |-> (wait_vec & (capped_reg ^ ref_capped)) == '0);
 
   // a new miss may start only when no eligible slot waits and its requester
   // is under the limit or nothing waits

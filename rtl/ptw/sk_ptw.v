@@ -353,10 +353,21 @@ module sk_ptw (
   assign join_own   = (commit_join && r6_join_own_reg) ? r6_walker_bit : {N{1'b0}};
   assign release_en = release_now | release_late;
 
-  // reservation of a free walker for the oldest eligible waiting miss
+  // reservation of a free walker for the oldest eligible waiting miss. none
+  // follows a reservation or a start by one cycle, because sk_req counts their
+  // owners a cycle late
+  reg wf_last_reg;
   wire [N-1:0] wf_cand = w_free & ~start_pending;
-  wire wf_fire = run_reg && ww_any && (|wf_cand);
+  wire wf_fire = run_reg && ww_any && !wf_last_reg && (|wf_cand);
   wire [N-1:0] wf_pick = lowest(wf_cand);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wf_last_reg <= 1'b0;
+    end else begin
+      wf_last_reg <= wf_fire || (start_pending != {N{1'b0}});
+    end
+  end
 
   assign reserve_en  = wf_fire ? wf_pick : {N{1'b0}};
   assign wf_valid    = wf_fire;

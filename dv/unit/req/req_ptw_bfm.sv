@@ -88,12 +88,13 @@ module req_ptw_bfm (
   // a free walker is reserved in the cycle a slot waits, as sk_ptw does it
   logic [`SK_WALKERS-1:0] free_vec;
   logic [`SK_WALKERS-1:0] started_now;
+  logic wf_last;
   always_comb begin
     wf_valid  = 1'b0;
     wf_walker = '0;
     for (int w = `SK_WALKERS - 1; w >= 0; w--) begin
       if (free_vec[w]) begin
-        wf_valid  = rst_n && ww_any;
+        wf_valid  = rst_n && ww_any && !wf_last;
         wf_walker = w;
       end
     end
@@ -119,6 +120,7 @@ module req_ptw_bfm (
       free_vec <= '1;
       walker_held <= '0;
       started_now <= '0;
+      wf_last <= 0;
       for (int w = 0; w < `SK_WALKERS; w++) begin
         walker[w].state  = W_FREE;
         walker[w].recent = 0;
@@ -136,6 +138,7 @@ module req_ptw_bfm (
       start_same_rid = wa_valid && wa_kind == `SK_WACK_START && started_now != '0 &&
           walker[wa_walker].rid == wr_rid;
 
+      wf_last <= wf_valid || started_now != '0;
       if (wf_valid) begin
         if (walker[wf_walker].state != W_FREE)
           $error("ptw: reservation of walker %0d that is not free", wf_walker);
