@@ -188,46 +188,49 @@ A lookup in a translating mode that misses both TLBs sends a walk request to
    * - CONTAINED
      - The RID is contained, and the slot faults without a walk.
 
-Reservations are made in ``sk_req_walker``, part of ``sk_req``. In a cycle
-in which ``sk_ptw`` has a free walker, an eligible slot waits and no
-reservation was made in the cycle before, ``sk_ptw`` reserves its lowest free
-walker (``wf_valid``) and the oldest eligible waiting slot takes it in the
-same cycle. That slot replays through the pipeline with the reservation, and
-the replay re-reads the device entry, so an invalidation that completed while
-the slot waited is seen.
+Reservations are made in ``sk_req_walker``, part of ``sk_req``. In a cycle in
+which ``sk_ptw`` has a free walker, an eligible slot waits and no walker was
+reserved or started for a new miss in the cycle before, ``sk_ptw`` reserves
+its lowest free walker (``wf_valid``) and the oldest eligible waiting slot
+takes it in the same cycle. That slot replays through the pipeline with the
+reservation, and the replay re-reads the device entry, so an invalidation that
+completed while the slot waited is seen.
 
-``sk_req_walker`` keeps the owner RID of each walker, and one bit per slot
-and walker that is set when the walker's owner is the slot's RID. A walker's
-bits are written for every slot when it gets an owner, and a slot's bits for
-every walker when the slot is taken. ``sk_ptw`` sends which walkers are
-reserved or walking (``walker_held``). From these, the walkers of each owner
-are counted over the eight walkers, and the capped marks of the next cycle
-are registered, one per slot, with a second mark that tells the two capped
-RIDs apart (at most two RIDs can hold four of eight walkers). The waiting
-slots that are not capped are eligible. When every waiting slot is capped,
-they are all eligible if one RID is capped and none if two are. The eligible
-slots then go to a 64-way oldest-first select, the same as the parking
-select, so the cycle of the choice holds only registered marks.
+``sk_req_walker`` keeps the owner RID of each walker, and one bit per slot and
+walker that is set when the walker's owner is the slot's RID. A walker's bits
+are written for every slot when it gets an owner, and a slot's bits for every
+walker when the slot is taken. ``sk_ptw`` sends which walkers are reserved or
+walking (``walker_held``). From these, the walkers of each owner are counted
+over the eight walkers, and the capped marks of the next cycle are registered,
+one per slot, with a second mark that tells the two capped RIDs apart (at most
+two RIDs can hold four of eight walkers). The waiting slots that are not
+capped are eligible. When every waiting slot is capped, they are all eligible
+if one RID is capped and none if two are. The eligible slots then go to a
+64-way oldest-first select, the same as the parking select, so the cycle of
+the choice holds only registered marks.
 
-The marks are exact in every cycle but one kind. The owner of a reservation
-is the RID of the chosen slot, which is known only at the end of the cycle,
-so it is written a cycle later. ``sk_ptw`` makes no reservation in the cycle
-after one, and ``sk_req`` allows no start in it, so the marks of that cycle
-are never used. Because ``walker_held`` is registered before use, a walker
-counts through its first free cycle, as the interface specification defines
-it. The late count can delay a capped requester's next walker but never
-gives a fifth.
+The marks are exact in every cycle except the one after a reservation or a
+start. The owner of a reservation is the RID of the chosen slot, known only at
+the end of the cycle, and the owner of a start comes with the answer, so both
+are written a cycle later. ``sk_ptw`` makes no reservation in the cycle after
+either, and ``sk_req`` allows no start in the cycle after a reservation, nor
+for the RID of a start answered in the cycle before, so the marks of that
+cycle are never used where they are behind. Because ``walker_held`` is
+registered before use, a walker counts through its first free cycle, as the
+interface specification defines it. The late count can delay a capped
+requester's next walker but never gives a fifth.
 
 A new miss may start a free walker only when ``sk_req`` allows it
 (``wr_start_ok``) and no slot is answered WAIT or sent back to waiting by a
 delivery in the same cycle, because such a slot waits only from the next
-cycle. ``sk_req`` allows a start when no reservation was made in the cycle
-before, no eligible slot waits, and the miss's RID holds fewer than four
-walkers or no slot waits. A walker started in the answer cycle counts in
-``sk_req`` only from the next cycle, so a miss of the same RID in that cycle
-uses ``wr_start_ok_extra``, which counts one walker more. A reservation needs
-an eligible waiting slot and a start needs none, so the two never meet in one
-cycle.
+cycle. ``sk_req`` allows a start when no reservation was made and no start of
+the miss's RID was answered in the cycle before, no eligible slot waits, and
+the miss's RID holds fewer than four walkers or no slot waits. A walker
+started in the answer cycle counts in ``sk_req`` only from the next cycle, so
+a miss of the same RID in that cycle uses ``wr_start_ok_extra``, which counts
+one walker more. A reservation and a start are never decided in the same
+cycle, because a reservation needs an eligible waiting slot and a start needs
+none.
 
 A walker closes to joins one cycle before it delivers, so a join cannot land
 after the delivery list was taken. Its result is known from the closing cycle
@@ -681,10 +684,10 @@ Walk channels
        ``wr_rsv_walker``.
    * - ``wr_start_ok``, ``wr_start_ok_extra``
      - ``sk_req`` to ``sk_ptw``
-     - With ``wr_valid``. No reservation was made in the cycle before, no
-       eligible slot waits, and the request's RID holds fewer than four
-       walkers, or fewer than three for ``wr_start_ok_extra``, or no slot
-       waits. A request without a
+     - With ``wr_valid``. No reservation was made and no start of the
+       request's RID was answered in the cycle before, no eligible slot
+       waits, and the request's RID holds fewer than four walkers, or fewer
+       than three for ``wr_start_ok_extra``, or no slot waits. A request without a
        reservation may start a free walker only with this signal, and with
        ``wr_start_ok_extra`` when a START for its RID is being answered.
    * - ``wr_rsv_release``, ``wr_rsv_walker``
@@ -708,9 +711,10 @@ Walk channels
    * - ``wf_valid``, ``wf_walker``
      - ``sk_ptw`` to ``sk_req``
      - Pulse in every cycle in which ``ww_any`` is high, a walker is free and
-       not being started, and no pulse was sent in the cycle before. The
-       lowest such walker is reserved for the oldest eligible waiting slot,
-       which ``sk_req`` replays with ``wr_rsv_valid``.
+       not being started, and no walker was reserved or started for a new
+       miss in the cycle before. The lowest such walker is reserved for the
+       oldest eligible waiting slot, which ``sk_req`` replays with
+       ``wr_rsv_valid``.
    * - ``dl_valid``, ``dl_walker``, ``dl_status``, ``dl_reason``, ``dl_ppn``,
        ``dl_size``, ``dl_r``, ``dl_w``, ``dl_rewait_others``, ``dl_rid``
      - ``sk_ptw`` to ``sk_req``

@@ -689,20 +689,22 @@ it, through the first cycle in which it is free again. A waiting request is
 eligible when its RID holds fewer than four walkers, or when no request of
 another RID waits for a walker. Walkers are given out by three rules:
 
-- In every cycle in which a walker is free, an eligible request waits and no
-  walker was reserved in the cycle before, one free walker is reserved for
-  the oldest eligible waiting request, and the request replays with it. Age
-  is the order of acceptance on ``s_req``. A walker is therefore reserved in
-  the first or second cycle in which it is free, however its walk ended
-  (translation, fault, hardware error, stale end, containment or reset).
-  Walkers that free together are reserved one every second cycle, each for
-  the oldest eligible request left at that point.
+- In every cycle in which a walker is free, an eligible request waits, and
+  no walker was reserved, or started for a request without a reservation,
+  in the cycle before, one free walker is reserved for the oldest eligible
+  waiting request, and the request replays with it. Age is the order of
+  acceptance on ``s_req``. A walker that frees is therefore reserved in the
+  first cycle in which these hold, however its walk ended (translation,
+  fault, hardware error, stale end, containment or reset), and walkers that
+  free together are reserved one at a time, each for the oldest eligible
+  request left at that point.
 - A replay that holds a reservation starts that walker unless it joins a
   walk or takes a result. Any other lookup starts a free walker in cycle 6
   only when, in its cycle 5, no walker was reserved in the cycle before, no
-  eligible request waits, no other request is answered WAIT or sent back to
-  waiting, and its RID holds fewer than four walkers or no request waits. A
-  walker being started in that cycle 5 for the same RID counts as held.
+  walker was started for its RID in the cycle before, no eligible request
+  waits, no other request is answered WAIT or sent back to waiting, and its
+  RID holds fewer than four walkers or no request waits. A walker being
+  started in that cycle 5 for the same RID counts as held.
 - No RID is given a walker beyond its fourth while a request of another RID
   waits for a walker. A RID holds more than four only with walkers it was
   given while no other RID waited.
