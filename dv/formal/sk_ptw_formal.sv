@@ -18,6 +18,8 @@ module sk_ptw_formal (
     input logic [   `SK_DEPTH_W-1:0] wr_s2_depth,
     input logic [     `SK_PPN_W-1:0] wr_pt_ptr,
     input logic                      wr_stale,
+    input logic                      wr_start_ok,
+    input logic                      wr_start_ok_extra,
     input logic                      ww_any,
     input logic                      fl_ready,
     input logic                      fp_valid,
@@ -77,8 +79,7 @@ module sk_ptw_formal (
   logic [    `SK_SIZE_W-1:0] wa_size;
   logic                      wa_r;
   logic                      wa_w;
-  logic                      wcap_valid;
-  logic [     `SK_RID_W-1:0] wcap_rid;
+  logic [   `SK_WALKERS-1:0] walker_held;
   logic                      wf_valid;
   logic [  `SK_WALKER_W-1:0] wf_walker;
   logic                      dl_valid;
@@ -147,9 +148,10 @@ module sk_ptw_formal (
       .wa_size              (wa_size),
       .wa_r                 (wa_r),
       .wa_w                 (wa_w),
+      .wr_start_ok          (wr_start_ok),
+      .wr_start_ok_extra    (wr_start_ok_extra),
       .ww_any               (ww_any),
-      .wcap_valid           (wcap_valid),
-      .wcap_rid             (wcap_rid),
+      .walker_held          (walker_held),
       .wf_valid             (wf_valid),
       .wf_walker            (wf_walker),
       .dl_valid             (dl_valid),
