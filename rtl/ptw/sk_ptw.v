@@ -269,7 +269,7 @@ module sk_ptw (
   wire start_same_rid = r6_valid_reg && r6_kind_reg == `SK_WACK_START && !r6_rsv_reg &&
       r6_rid_reg == wr_rid;
   wire start_allowed = start_same_rid ? wr_start_ok_extra : wr_start_ok;
-  wire can_start = (|free_avail) && start_allowed && !rd_stolen && !wait_entering;
+  wire can_start = (|free_avail) && start_allowed && !ww_any && !rd_stolen && !wait_entering;
 
   reg [`SK_WACK_W-1:0] ask_kind;
   reg [WI-1:0] ask_walker;
