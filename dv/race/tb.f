@@ -1,6 +1,7 @@
 +incdir+rtl
 -f rtl/sk_iommu.f
 dv/sva/sk_ptw_walk_sva.sv
+dv/sva/sk_req_order_sva.sv
 +incdir+dv/top
 dv/top/sk_ref_pkg.sv
 dv/top/sk_tables_pkg.sv
