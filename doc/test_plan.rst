@@ -470,8 +470,8 @@ Cover points
    * - ``cp_park_full_queue``
      - A result parks because the response queue is full.
    * - ``cp_walker_wait``
-     - A miss waits because every walker is busy, and one because its RID
-       holds four walkers.
+     - A miss is answered WAIT because every walker is busy, and a walker is
+       reserved past an older waiting slot whose RID holds four walkers.
    * - ``cp_fetch_merge``
      - A device-entry miss merges into a fetch in flight.
    * - ``cp_no_fetch_buffer``
@@ -522,6 +522,15 @@ at full size in every test.
      - One grant at a time, only to a requester, none idle while one asks,
        and every requester waits fewer than N grants.
      - k-induction
+   * - ``sk_req``
+     - 4 slots, 2 walkers, 8 tags, 2 requesters
+     - Responses of each stream leave in acceptance order, a response only
+       for an outstanding tag, every outstanding tag held by exactly one slot
+       until its response and every held slot by an outstanding tag, a
+       request only into a free slot, and a fence done only when no request
+       accepted before it is in flight and, for a DMA fence, no successful
+       response accepted before it is unreleased.
+     - k-induction, depth 2, context, TLB and walker channels as free inputs
    * - ``sk_ptw_walk``
      - 2 walkers
      - At most one open, non-stale walker per walk key, joins only on open
