@@ -56,8 +56,12 @@ module sk_cmd_sva (
 
   // outputs in reset
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !(m_atsi_valid || s_atsc_ready || inv_valid ||
-      fn_valid || ev_valid || cw_irq || halt_irq || m_ar_valid || m_aw_valid));
+  assert property (@(posedge clk) !rst_n |-> !(inv_valid || fn_valid || ev_valid || cw_irq ||
+      halt_irq || m_ar_valid || m_aw_valid));
+  // the top level gates the ats handshakes with rst_n, here they only follow
+  // their registers, which are clear from the second cycle of reset
+  a_reset_ats_clear :
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !(m_atsi_valid || s_atsc_ready));
 
   // handshakes hold until taken
   a_ar_hold :
@@ -209,39 +213,54 @@ module sk_cmd_ats_sva (
     input logic                  rst_n,
     input logic [           1:0] state_reg     [0:7],
     input logic [`SK_ITAG_W-1:0] itag_reg      [0:7],
-    input logic [           7:0] event_reg,
+    input logic [          31:0] quar_reg,
     input logic                  atsi_valid_reg,
     input logic [`SK_ITAG_W-1:0] atsi_itag_reg,
     input logic [           2:0] send_reg,
     input logic                  busy,
     input logic                  first_reg,
-    input logic                  m_atsi_valid
+    input logic                  m_atsi_valid,
+    input logic                  quar_match,
+    input logic [           7:0] match_vec
 );
 
-  // a tracker that is not free owns its itag alone
+  localparam T_FREE = 2'd0;
+  localparam T_SEND = 2'd1;
+  localparam T_WAIT = 2'd2;
+
+  // an outstanding tracker owns its itag alone, and never a quarantined one
   for (genvar i = 0; i < 8; i++) begin : g_pair
+    wire outstanding = state_reg[i] == T_SEND || state_reg[i] == T_WAIT;
+    a_not_quarantined :
+    assert property (@(posedge clk) disable iff (!rst_n) outstanding |-> !quar_reg[itag_reg[i]]);
     for (genvar j = i + 1; j < 8; j++) begin : g_other
       a_itag_unique :
       assert property (@(posedge clk) disable iff (!rst_n)
-          (state_reg[i] != 2'd0 || event_reg[i]) && (state_reg[j] != 2'd0 || event_reg[j]) |->
+          outstanding && (state_reg[j] == T_SEND || state_reg[j] == T_WAIT) |->
           itag_reg[i] != itag_reg[j]);
     end
   end
 
   a_send_tracker :
   assert property (@(posedge clk) disable iff (!rst_n)
-      atsi_valid_reg |-> state_reg[send_reg] == 2'd1 && itag_reg[send_reg] == atsi_itag_reg);
+      atsi_valid_reg |-> state_reg[send_reg] == T_SEND && itag_reg[send_reg] == atsi_itag_reg);
   a_busy_while_sending :
   assert property (@(posedge clk) disable iff (!rst_n) atsi_valid_reg |-> busy);
   a_first_waits :
   assert property (@(posedge clk) disable iff (!rst_n) first_reg |-> !m_atsi_valid);
+  a_late_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) quar_match |-> match_vec == 8'd0);
 
   c_quarantine :
-  cover property (@(posedge clk) state_reg[0] == 2'd3 && !event_reg[0]);
+  cover property (@(posedge clk) quar_reg != 32'd0 && state_reg[0] == T_FREE);
+  c_late_completion :
+  cover property (@(posedge clk) quar_match);
   c_all_busy :
-  cover property (@(posedge clk) state_reg[0] != 2'd0 && state_reg[1] != 2'd0 &&
-      state_reg[2] != 2'd0 && state_reg[3] != 2'd0 && state_reg[4] != 2'd0 &&
-      state_reg[5] != 2'd0 && state_reg[6] != 2'd0 && state_reg[7] != 2'd0);
+  cover property (@(posedge clk) state_reg[0] != T_FREE && state_reg[1] != T_FREE &&
+      state_reg[2] != T_FREE && state_reg[3] != T_FREE && state_reg[4] != T_FREE &&
+      state_reg[5] != T_FREE && state_reg[6] != T_FREE && state_reg[7] != T_FREE);
+  c_many_quarantined :
+  cover property (@(posedge clk) $countones(quar_reg) > 8);
 
 endmodule
 

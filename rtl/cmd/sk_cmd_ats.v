@@ -35,67 +35,107 @@ module sk_cmd_ats (
   localparam TRACKERS = 8;
   localparam TRK_W = 3;
   localparam ITAGS = 1 << `SK_ITAG_W;
-  localparam QUARANTINE_SHIFT = 2;
-  localparam TIMER_W = 32 + QUARANTINE_SHIFT;
   localparam VA_PAGE_W = `SK_VA_W - `SK_VPN_W;
+
+  // the first tick can come in the cycle after the timeout, so five ticks
+  // of the shared period timer make at least four whole periods
+  localparam TICK_W = 3;
+  localparam QUARANTINE_TICKS = 3'd5;
 
   localparam T_FREE = 2'd0;
   localparam T_SEND = 2'd1;
   localparam T_WAIT = 2'd2;
-  localparam T_QUAR = 2'd3;
+  localparam T_LOG = 2'd3;
 
   // trackers
-  reg     [            1:0] state_reg            [0:TRACKERS-1];
-  reg     [ `SK_ITAG_W-1:0] itag_reg             [0:TRACKERS-1];
-  reg     [  `SK_RID_W-1:0] rid_reg              [0:TRACKERS-1];
-  reg                       pasid_valid_reg      [0:TRACKERS-1];
-  reg     [`SK_PASID_W-1:0] pasid_reg            [0:TRACKERS-1];
-  reg     [  `SK_VPN_W-1:0] vpn_reg              [0:TRACKERS-1];
-  reg     [    TIMER_W-1:0] timer_reg            [0:TRACKERS-1];
-  reg     [   TRACKERS-1:0] event_reg;
+  reg [1:0] state_reg[0:TRACKERS-1];
+  reg [`SK_ITAG_W-1:0] itag_reg[0:TRACKERS-1];
+  reg [`SK_RID_W-1:0] rid_reg[0:TRACKERS-1];
+  reg pasid_valid_reg[0:TRACKERS-1];
+  reg [`SK_PASID_W-1:0] pasid_reg[0:TRACKERS-1];
+  reg [`SK_VPN_W-1:0] vpn_reg[0:TRACKERS-1];
+  reg [31:0] timer_reg[0:TRACKERS-1];
+
+  // quarantined itags
+  reg [ITAGS-1:0] quar_reg;
+  reg [`SK_RID_W-1:0] quar_rid_reg[0:ITAGS-1];
+  reg [TICK_W-1:0] quar_ticks_reg[0:ITAGS-1];
+
+  // shared period timer
+  reg [31:0] period_reg;
 
   // request out
-  reg                       atsi_valid_reg;
-  reg     [  `SK_RID_W-1:0] atsi_rid_reg;
-  reg                       atsi_pasid_valid_reg;
-  reg     [`SK_PASID_W-1:0] atsi_pasid_reg;
-  reg     [   `SK_VA_W-1:0] atsi_addr_reg;
-  reg     [ `SK_SIZE_W-1:0] atsi_size_reg;
-  reg     [ `SK_ITAG_W-1:0] atsi_itag_reg;
-  reg     [      TRK_W-1:0] send_reg;
+  reg atsi_valid_reg;
+  reg [`SK_RID_W-1:0] atsi_rid_reg;
+  reg atsi_pasid_valid_reg;
+  reg [`SK_PASID_W-1:0] atsi_pasid_reg;
+  reg [`SK_VA_W-1:0] atsi_addr_reg;
+  reg [`SK_SIZE_W-1:0] atsi_size_reg;
+  reg [`SK_ITAG_W-1:0] atsi_itag_reg;
+  reg [TRK_W-1:0] send_reg;
 
   // completions in
-  reg                       ready_reg;
-  reg                       atsc_valid_reg;
-  reg     [  `SK_RID_W-1:0] atsc_rid_reg;
-  reg     [ `SK_ITAG_W-1:0] atsc_itag_reg;
+  reg ready_reg;
+  reg atsc_valid_reg;
+  reg [`SK_RID_W-1:0] atsc_rid_reg;
+  reg [`SK_ITAG_W-1:0] atsc_itag_reg;
 
   // allocation
-  reg     [ `SK_ITAG_W-1:0] alloc_ptr_reg;
-  reg                       first_reg;
-  reg                       first_run_reg;
-  reg     [           31:0] first_timer_reg;
+  reg [`SK_ITAG_W-1:0] alloc_ptr_reg;
+  reg first_reg;
+  reg first_run_reg;
 
-  reg     [   TRACKERS-1:0] free_vec;
-  reg     [   TRACKERS-1:0] outstanding_vec;
-  reg     [   TRACKERS-1:0] match_vec;
-  reg     [      ITAGS-1:0] itag_busy;
-  reg     [      TRK_W-1:0] free_pick;
-  reg     [      TRK_W-1:0] event_pick;
-  integer                   t;
+  reg [TRACKERS-1:0] free_vec;
+  reg [TRACKERS-1:0] outstanding_vec;
+  reg [TRACKERS-1:0] log_vec;
+  reg [TRACKERS-1:0] match_vec;
+  reg [TRACKERS-1:0] expire_vec;
+  reg [ITAGS-1:0] held_vec;
+  reg [ITAGS-1:0] enter_vec;
+  reg [`SK_RID_W-1:0] enter_rid[0:ITAGS-1];
+  reg [TRK_W-1:0] free_pick;
+  reg [TRK_W-1:0] event_pick;
+  integer t;
+  integer i;
+
+  // a programmed timeout of 0 acts as 1
+  wire [31:0] timeout_period = (cfg_ats_timeout == 32'd0) ? 32'd1 : cfg_ats_timeout;
+  wire tick = (period_reg == 32'd0);
 
   always @* begin
-    itag_busy = {ITAGS{1'b0}};
+    held_vec = {ITAGS{1'b0}};
     for (t = 0; t < TRACKERS; t = t + 1) begin
-      free_vec[t] = (state_reg[t] == T_FREE) && !event_reg[t];
+      free_vec[t] = (state_reg[t] == T_FREE);
       outstanding_vec[t] = (state_reg[t] == T_SEND) || (state_reg[t] == T_WAIT);
-      match_vec[t] = atsc_valid_reg && ((state_reg[t] == T_WAIT) || (state_reg[t] == T_QUAR)) &&
+      log_vec[t] = (state_reg[t] == T_LOG);
+      match_vec[t] = atsc_valid_reg && (state_reg[t] == T_WAIT) &&
           (itag_reg[t] == atsc_itag_reg) && (rid_reg[t] == atsc_rid_reg);
-      if (!free_vec[t]) begin
-        itag_busy[itag_reg[t]] = 1'b1;
+      expire_vec[t] = (state_reg[t] == T_WAIT) && !match_vec[t] && (timer_reg[t] == 32'd0);
+      if (outstanding_vec[t]) begin
+        held_vec[itag_reg[t]] = 1'b1;
       end
     end
   end
+
+  // itags entering quarantine, from the trackers that time out
+  always @* begin
+    for (i = 0; i < ITAGS; i = i + 1) begin
+      enter_vec[i] = 1'b0;
+      enter_rid[i] = {`SK_RID_W{1'b0}};
+      for (t = 0; t < TRACKERS; t = t + 1) begin
+        if (expire_vec[t] && (itag_reg[t] == i[`SK_ITAG_W-1:0])) begin
+          enter_vec[i] = 1'b1;
+          enter_rid[i] = rid_reg[t];
+        end
+      end
+    end
+  end
+
+  // a late completion ends its quarantine and is dropped
+  wire quar_match = atsc_valid_reg && quar_reg[atsc_itag_reg] &&
+      (quar_rid_reg[atsc_itag_reg] == atsc_rid_reg);
+
+  wire [ITAGS-1:0] itag_busy = held_vec | quar_reg;
 
   // lowest free tracker and lowest pending event
   always @* begin
@@ -105,13 +145,13 @@ module sk_cmd_ats (
       if (free_vec[t]) begin
         free_pick = t[TRK_W-1:0];
       end
-      if (event_reg[t]) begin
+      if (log_vec[t]) begin
         event_pick = t[TRK_W-1:0];
       end
     end
   end
 
-  // next itag at or after the pointer that no tracker holds
+  // next itag at or after the pointer that is neither held nor quarantined
   wire [2*ITAGS-1:0] itag_twice = {itag_busy, itag_busy};
   wire [2*ITAGS-1:0] itag_rotated = itag_twice >> alloc_ptr_reg;
   reg [`SK_ITAG_W-1:0] itag_offset;
@@ -128,30 +168,32 @@ module sk_cmd_ats (
   wire accept = req_valid && req_ready;
   wire sent = atsi_valid_reg && m_atsi_ready;
   wire event_taken = ev_valid && ev_ready;
+  wire first_start = first_reg && !first_run_reg && req_valid;
 
-  assign req_ready = !first_reg && (|free_vec) && !atsi_valid_reg && rst_n;
+  assign req_ready = !first_reg && (|free_vec) && !(&itag_busy) && !atsi_valid_reg;
 
-  // a programmed timeout of 0 acts as 1
-  wire [31:0] timeout_period = (cfg_ats_timeout == 32'd0) ? 32'd1 : cfg_ats_timeout;
-
-  // the first request after reset waits one timeout period, so that late
-  // completions of itags issued before the reset cannot match it
+  // the first request after reset restarts the period timer and waits for
+  // its tick, so that late completions of itags issued before the reset
+  // cannot match it; nothing is quarantined then
   always @(posedge clk) begin
     if (!rst_n) begin
-      first_reg       <= 1'b1;
-      first_run_reg   <= 1'b0;
-      first_timer_reg <= 32'd0;
-    end else if (first_reg) begin
-      if (!first_run_reg) begin
-        if (req_valid) begin
-          first_run_reg   <= 1'b1;
-          first_timer_reg <= timeout_period;
-        end
-      end else if (first_timer_reg == 32'd0) begin
+      period_reg    <= 32'd0;
+      first_reg     <= 1'b1;
+      first_run_reg <= 1'b0;
+    end else begin
+      if (first_start) begin
+        period_reg <= timeout_period;
+      end else if (tick) begin
+        period_reg <= timeout_period - 32'd1;
+      end else begin
+        period_reg <= period_reg - 32'd1;
+      end
+
+      if (first_start) begin
+        first_run_reg <= 1'b1;
+      end else if (first_run_reg && tick) begin
         first_reg     <= 1'b0;
         first_run_reg <= 1'b0;
-      end else begin
-        first_timer_reg <= first_timer_reg - 32'd1;
       end
     end
   end
@@ -209,14 +251,13 @@ module sk_cmd_ats (
     end
   end
 
-  // tracker state, timeout and quarantine
+  // tracker state and timeout
   always @(posedge clk) begin
     if (!rst_n) begin
       for (t = 0; t < TRACKERS; t = t + 1) begin
         state_reg[t] <= T_FREE;
-        timer_reg[t] <= {TIMER_W{1'b0}};
+        timer_reg[t] <= 32'd0;
       end
-      event_reg <= {TRACKERS{1'b0}};
     end else begin
       for (t = 0; t < TRACKERS; t = t + 1) begin
         case (state_reg[t])
@@ -228,47 +269,74 @@ module sk_cmd_ats (
           T_SEND: begin
             if (sent && (send_reg == t[TRK_W-1:0])) begin
               state_reg[t] <= T_WAIT;
-              timer_reg[t] <= {{QUARANTINE_SHIFT{1'b0}}, timeout_period};
+              timer_reg[t] <= timeout_period;
             end
           end
           T_WAIT: begin
             if (match_vec[t]) begin
               state_reg[t] <= T_FREE;
-            end else if (timer_reg[t] == {TIMER_W{1'b0}}) begin
-              state_reg[t] <= T_QUAR;
-              timer_reg[t] <= {timeout_period, {QUARANTINE_SHIFT{1'b0}}};
-              event_reg[t] <= 1'b1;
+            end else if (expire_vec[t]) begin
+              state_reg[t] <= T_LOG;
             end else begin
-              timer_reg[t] <= timer_reg[t] - 1'b1;
+              timer_reg[t] <= timer_reg[t] - 32'd1;
             end
           end
           default: begin
-            if (match_vec[t] || (timer_reg[t] == {TIMER_W{1'b0}})) begin
+            if (event_taken && (event_pick == t[TRK_W-1:0])) begin
               state_reg[t] <= T_FREE;
-            end else begin
-              timer_reg[t] <= timer_reg[t] - 1'b1;
             end
           end
         endcase
-        if (event_taken && (event_pick == t[TRK_W-1:0])) begin
-          event_reg[t] <= 1'b0;
+      end
+    end
+  end
+
+  // quarantine, ended by the late completion or the fifth tick
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      quar_reg <= {ITAGS{1'b0}};
+      for (i = 0; i < ITAGS; i = i + 1) begin
+        quar_ticks_reg[i] <= {TICK_W{1'b0}};
+      end
+    end else begin
+      for (i = 0; i < ITAGS; i = i + 1) begin
+        if (enter_vec[i]) begin
+          quar_reg[i]       <= 1'b1;
+          quar_ticks_reg[i] <= QUARANTINE_TICKS;
+        end else if (quar_reg[i]) begin
+          if (quar_match && (atsc_itag_reg == i[`SK_ITAG_W-1:0])) begin
+            quar_reg[i] <= 1'b0;
+          end else if (tick && (quar_ticks_reg[i] == 3'd1)) begin
+            quar_reg[i] <= 1'b0;
+          end
+          if (tick) begin
+            quar_ticks_reg[i] <= quar_ticks_reg[i] - 3'd1;
+          end
         end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < ITAGS; i = i + 1) begin
+      if (enter_vec[i]) begin
+        quar_rid_reg[i] <= enter_rid[i];
       end
     end
   end
 
   assign busy               = |outstanding_vec;
 
-  assign m_atsi_valid       = atsi_valid_reg && rst_n;
+  assign m_atsi_valid       = atsi_valid_reg;
   assign m_atsi_rid         = atsi_rid_reg;
   assign m_atsi_pasid_valid = atsi_pasid_valid_reg;
   assign m_atsi_pasid       = atsi_pasid_reg;
   assign m_atsi_addr        = atsi_addr_reg;
   assign m_atsi_size        = atsi_size_reg;
   assign m_atsi_itag        = atsi_itag_reg;
-  assign s_atsc_ready       = ready_reg && rst_n;
+  assign s_atsc_ready       = ready_reg;
 
-  assign ev_valid           = |event_reg;
+  assign ev_valid           = |log_vec;
   assign ev_rid             = rid_reg[event_pick];
   assign ev_pasid_valid     = pasid_valid_reg[event_pick];
   assign ev_pasid           = pasid_reg[event_pick];

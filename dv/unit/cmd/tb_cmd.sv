@@ -278,11 +278,19 @@ module tb_cmd;
   int timeouts_seen = 0;
   int timeouts_expected = 0;
   int plan_next = -1;
+  int silent_rid = -1;
+  int watch_rid = -1;
+  longint translation_fence_done = -1;
+  longint watch_delay_max = 0;
+  int watch_count = 0;
   int prompt_max = 0;
   int late_rate = 30;
   logic s_atsc_ready_q = 1'b0;
 
+  logic rst_q = 1'b0;
+
   always @(posedge clk) s_atsc_ready_q <= s_atsc_ready;
+  always @(posedge clk) rst_q <= rst_n;
 
   task automatic fail(input string msg);
     errors++;
@@ -621,11 +629,20 @@ module tb_cmd;
     end
   endtask
 
-  // itag state as the device sees it
+  // itag state as the device sees it, with a quarantine of four to five
+  // timeout periods, of the old or the new timeout after a change
+  function automatic longint shortest(input longint period);
+    return period < cfg_ats_timeout ? period : longint'(cfg_ats_timeout);
+  endfunction
+
+  function automatic longint longest(input longint period);
+    return period > cfg_ats_timeout ? period : longint'(cfg_ats_timeout);
+  endfunction
+
   function automatic bit itag_surely_busy(input int i);
     if (itag_out[i]) return 1'b1;
     if (itag_q_start[i] >= 0 && itag_q_release[i] < 0 &&
-        cycle < itag_q_start[i] + itag_q_length[i] - Margin)
+        cycle < itag_q_start[i] + 4 * shortest(itag_q_length[i] / 4) - Margin)
       return 1'b1;
     return 1'b0;
   endfunction
@@ -633,7 +650,8 @@ module tb_cmd;
   function automatic bit itag_maybe_busy(input int i);
     if (itag_out[i]) return 1'b1;
     if (itag_q_start[i] >= 0) begin
-      if (itag_q_release[i] < 0) return cycle <= itag_q_start[i] + itag_q_length[i] + Margin;
+      if (itag_q_release[i] < 0)
+        return cycle <= itag_q_start[i] + 5 * longest(itag_q_length[i] / 4) + Margin;
       return cycle <= itag_q_release[i] + Margin;
     end
     return 1'b0;
@@ -695,9 +713,11 @@ module tb_cmd;
   always @(posedge clk) begin
     if (!rst_n) begin
       checks++;
-      if (m_atsi_valid || s_atsc_ready || inv_valid || fn_valid || ev_valid || cw_irq ||
-          halt_irq || m_ar_valid || m_aw_valid)
+      if (inv_valid || fn_valid || ev_valid || cw_irq || halt_irq || m_ar_valid || m_aw_valid)
         fail("valid or ready output high in reset");
+      // the ats handshakes are gated at the top level, here from the second cycle
+      if (!rst_q && (m_atsi_valid || s_atsc_ready))
+        fail("ats valid or ready high in the second cycle of reset");
     end else begin
       // events, before the fence monitor so a timeout frees the device first
       if (ev_valid) begin
@@ -810,6 +830,20 @@ module tb_cmd;
                  ));
           first_ats_pending = 1'b0;
         end
+        // a silent device holds a tracker for one timeout period, no longer
+        if (watch_rid >= 0 && m_atsi_rid == 16'(watch_rid)) begin
+          automatic longint delay = cycle - translation_fence_done;
+          checks++;
+          watch_count++;
+          if (delay > watch_delay_max) watch_delay_max = delay;
+          if (delay > longint'(cfg_ats_timeout) + Margin)
+            fail($sformatf(
+                 "invalidation of rid %h presented %0d cycles after its fence, timeout %0d",
+                 m_atsi_rid,
+                 delay,
+                 cfg_ats_timeout
+                 ));
+        end
       end
       atsi_seen_valid = m_atsi_valid && !m_atsi_ready;
       if (m_atsi_valid && m_atsi_ready) begin
@@ -824,7 +858,7 @@ module tb_cmd;
         a.timeout = cfg_ats_timeout;
         a.timed_out = 1'b0;
         a.done = 1'b0;
-        plan = plan_next >= 0 ?
+        plan = (silent_rid >= 0 && a.rid == 16'(silent_rid)) ? PlanNever : plan_next >= 0 ?
             plan_next : (chance(100 - late_rate) ? PlanPrompt : $urandom_range(1, 3));
         a.plan = plan;
         a.expect_timeout = (plan != PlanPrompt);
@@ -857,6 +891,11 @@ module tb_cmd;
           itag_out[s_atsc_itag] = 1'b0;
           ats_list[hit].done = 1'b1;
         end else begin
+          // the quarantine's own invalidation first, then older ones never answered
+          automatic int owner = itag_q_owner[s_atsc_itag];
+          if (owner >= 0 && !ats_list[owner].done && ats_list[owner].timed_out &&
+              ats_list[owner].rid == s_atsc_rid)
+            hit = owner;
           foreach (ats_list[i]) begin
             if (hit < 0 && !ats_list[i].done && ats_list[i].timed_out &&
                 ats_list[i].rid == s_atsc_rid && ats_list[i].itag == s_atsc_itag)
@@ -980,6 +1019,7 @@ module tb_cmd;
         fn_done = 1'b1;
         fence_open = 1'b0;
         if (!fence_dma && first_ats_pending && first_fence_done < 0) first_fence_done = cycle;
+        if (!fence_dma) translation_fence_done = cycle;
       end
 
       // completions, held until taken, with strays of unknown requesters
@@ -1189,6 +1229,69 @@ module tb_cmd;
     drain();
     prompt_max = 0;
     late_rate  = 30;
+
+    // a device that never answers beside one that answers within a few
+    // cycles, after the earlier quarantines have ended
+    repeat (6 * cfg_ats_timeout) @(negedge clk);
+    cfg_ats_timeout = 32'd200;
+    prompt_max = 4;
+    silent_rid = 16'h0066;
+    watch_rid = 16'h0077;
+    fence_delay_max = 2;
+    fn_stall = 0;
+    atsi_stall = 0;
+    ring_config(6, 19'h0);
+    for (int n = 0; n < 12; n++) begin
+      put(cmd_range(`SK_OPC_INV_IOTLB, 16'h0066, 20'h0, 1'b1, 6'd12, 52'h0));
+      put(cmd_range(`SK_OPC_INV_IOTLB, 16'h0066, 20'h0, 1'b0, 6'd12, 52'(n)));
+      put(cmd_range(`SK_OPC_INV_IOTLB, 16'h0077, 20'h0, 1'b0, 6'd12, 52'(n)));
+    end
+    publish();
+    drain();
+    fence_delay_max = 20;
+    fn_stall = 30;
+    atsi_stall = 30;
+    checks++;
+    if (watch_count != 12) fail($sformatf("%0d invalidations of the answering device", watch_count));
+    if (watch_delay_max < longint'(cfg_ats_timeout) / 2)
+      fail("the silent device never held every tracker");
+    $display("tb_cmd: answering device beside a silent one waited at most %0d cycles",
+             watch_delay_max);
+    silent_rid = -1;
+    watch_rid  = -1;
+
+    // every quarantine expires, so that the itags come round in order again
+    repeat (5 * cfg_ats_timeout + 2 * Margin) @(negedge clk);
+    for (int n = 0; n < 40; n++) begin
+      put(cmd_range(`SK_OPC_INV_IOTLB, 16'h0077, 20'h0, 1'b1, 6'd12, 52'h0));
+    end
+    publish();
+    drain();
+
+    // a late completion ends the quarantine, is dropped, and the itag
+    // comes round again
+    plan_next = PlanLate;
+    begin
+      automatic int listed = ats_list.size();
+      put(cmd_range(`SK_OPC_INV_IOTLB, 16'h0066, 20'h0, 1'b1, 6'd12, 52'h0));
+      publish();
+      wait (ats_list.size() > listed);
+      plan_next = PlanPrompt;
+      for (int n = 0; n < 80; n++) begin
+        put(cmd_range(`SK_OPC_INV_IOTLB, 16'h0077, 20'h0, 1'b1, 6'd12, 52'h0));
+        if (n % 8 == 7) begin
+          publish();
+          repeat (40) @(negedge clk);
+        end
+      end
+      publish();
+      drain();
+      checks++;
+      if (!ats_list[listed].done || itag_q_release[ats_list[listed].itag] < 0)
+        fail("late completion not seen");
+    end
+    plan_next  = -1;
+    prompt_max = 0;
 
     // reset with invalidations outstanding, then stale completions during the first wait
     ring_config(4, 19'h0);
