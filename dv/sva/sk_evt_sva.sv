@@ -28,7 +28,11 @@ module sk_evt_sva (
 
   // outputs in reset
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !m_aw_valid && !irq);
+  assert property (@(posedge clk) !rst_n |-> !m_aw_valid);
+  // irq is gated with rst_n at the top level, here it is clear from the
+  // second cycle of reset
+  a_reset_irq_clear :
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !irq);
 
   // write port
   a_aw_hold :

@@ -9,4 +9,5 @@ dv/top/sk_tb_pkg.sv
 dv/top/sk_tb_mem.sv
 dv/top/sk_tb_rc.sv
 dv/top/sk_tb_apb.sv
+dv/sva/sk_iommu_sva.sv
 dv/top/tb_top.sv

@@ -87,6 +87,6 @@ module sk_evt_irq (
   assign msi_strb = {{(`SK_AXI_STRB_W - WORD_BYTES) {1'b0}}, {WORD_BYTES{1'b1}}}
       << {cfg_msi_addr[LANE_LO+LANE_W-1:LANE_LO], {LANE_W{1'b0}}};
   assign st_irq_status = status_reg;
-  assign irq = irq_reg && rst_n;
+  assign irq = irq_reg;
 
 endmodule

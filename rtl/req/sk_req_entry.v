@@ -198,7 +198,7 @@ module sk_req_entry (
     end
   end
 
-  assign s_req_ready = ready_reg && rst_n;
+  assign s_req_ready = ready_reg;
 
   assign p1_op = op_reg;
   assign p1_slot = slot_reg;

@@ -149,6 +149,6 @@ module sk_req_epoch #(
   assign cur_epoch = cur_reg;
   assign fn_ready = !fence_reg && !done_reg && next_clear && rst_n;
   assign fn_done = done_reg && rst_n;
-  assign s_rel_ready = rel_ready_reg && rst_n;
+  assign s_rel_ready = rel_ready_reg;
 
 endmodule

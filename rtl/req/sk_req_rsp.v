@@ -180,7 +180,7 @@ module sk_req_rsp #(
 
   assign push_slot = sel_slot;
 
-  assign m_rsp_valid = fifo_valid && rst_n;
+  assign m_rsp_valid = fifo_valid;
   assign {pop_slot, m_rsp_tag, m_rsp_status, m_rsp_addr, m_rsp_size, m_rsp_read_ok, m_rsp_write_ok, pop_release} = pop_data;
   assign pop_valid = m_rsp_valid && m_rsp_ready;
   assign pop_tag = m_rsp_tag;
