@@ -71,7 +71,7 @@ coverage:
 # each property runs again as concurrent SVA
 formal:
 	@mkdir -p $(BUILD)/formal
-	@rc=0; for proof in sk_fifo sk_rr_arb sk_cmd_ats_bmc10 sk_ptw_walk sk_req; do \
+	@rc=0; for proof in sk_fifo sk_rr_arb sk_cmd_ats sk_ptw_walk sk_req; do \
 	  timeout 1200 sby -f -j 2 --prefix $(BUILD)/formal/$$proof dv/formal/$$proof.sby \
 	    > $(BUILD)/formal/$$proof.log 2>&1 || rc=1; \
 	  grep -h "DONE" $(BUILD)/formal/$$proof.log; \

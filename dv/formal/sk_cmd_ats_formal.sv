@@ -14,13 +14,14 @@ module sk_cmd_ats_formal (
     input logic                   s_atsc_valid,
     input logic [  `SK_RID_W-1:0] s_atsc_rid,
     input logic [ `SK_ITAG_W-1:0] s_atsc_itag,
-    input logic                   ev_ready
+    input logic                   ev_ready,
+    input logic [            2:0] watch_tracker,
+    input logic [            4:0] watch_itag
 );
 
   localparam TRACKERS = 8;
-  localparam T_FREE = 2'd0;
+  localparam T_SEND = 2'd1;
   localparam T_WAIT = 2'd2;
-  localparam T_QUAR = 2'd3;
 
   logic                   req_ready;
   logic                   busy;
@@ -74,65 +75,184 @@ module sk_cmd_ats_formal (
   always @(posedge clk) initialized <= 1'b1;
   always @(*) if (!initialized) assume (!rst_n);
 
-  // the timeout register is written only while no invalidation is outstanding
+  // the timeout register is written only while no invalidation is
+  // outstanding, and one tracker and one itag are watched closely
   logic [31:0] timeout_last;
-  always @(posedge clk) timeout_last <= cfg_ats_timeout;
-  always @(*) if (initialized) assume (cfg_ats_timeout == timeout_last);
+  logic [ 2:0] watch_tracker_last;
+  logic [ 4:0] watch_itag_last;
+  always @(posedge clk) begin
+    timeout_last       <= cfg_ats_timeout;
+    watch_tracker_last <= watch_tracker;
+    watch_itag_last    <= watch_itag;
+  end
+  always @(*) begin
+    if (initialized) begin
+      assume (cfg_ats_timeout == timeout_last);
+      assume (watch_tracker == watch_tracker_last);
+      assume (watch_itag == watch_itag_last);
+    end
+  end
 
   // a programmed timeout of 0 acts as 1
   wire [31:0] period = (cfg_ats_timeout == 32'd0) ? 32'd1 : cfg_ats_timeout;
+  wire [39:0] period_wide = {8'd0, period};
 
   wire accept = req_valid && req_ready;
 
-  // previous state and timer of each tracker
-  logic [ 1:0] state_last[TRACKERS];
-  logic [33:0] timer_last[TRACKERS];
-  logic        was_reset;
+  function automatic logic outstanding(input logic [1:0] state);
+    return state == T_SEND || state == T_WAIT;
+  endfunction
 
+  // cycles since the watched tracker's handshake and since the watched
+  // itag entered quarantine
+  logic [39:0] wait_age;
+  logic [39:0] quar_age;
   always @(posedge clk) begin
-    was_reset <= !rst_n;
-    for (int k = 0; k < TRACKERS; k++) begin
-      state_last[k] <= dut.state_reg[k];
-      timer_last[k] <= dut.timer_reg[k];
-    end
+    if (dut.sent && dut.send_reg == watch_tracker) wait_age <= 40'd0;
+    else wait_age <= wait_age + 40'd1;
+    if (dut.enter_vec[watch_itag]) quar_age <= 40'd0;
+    else quar_age <= quar_age + 40'd1;
+  end
+
+  wire  [ 1:0] w_state = dut.state_reg[watch_tracker];
+  wire  [39:0] w_timer = {8'd0, dut.timer_reg[watch_tracker]};
+  wire         q_valid = dut.quar_reg[watch_itag];
+  wire  [ 2:0] q_ticks = dut.quar_ticks_reg[watch_itag];
+  // whole periods behind the watched itag, from its ticks so far
+  logic [39:0] q_periods;
+  always @(*) begin
+    case (q_ticks)
+      3'd5: q_periods = 40'd0;
+      3'd4: q_periods = period_wide;
+      3'd3: q_periods = period_wide << 1;
+      3'd2: q_periods = (period_wide << 1) + period_wide;
+      default: q_periods = period_wide << 2;
+    endcase
+  end
+  wire [39:0] q_phase = quar_age + {8'd0, dut.period_reg} - q_periods;
+
+  logic [1:0] w_state_last;
+  logic [39:0] w_timer_last;
+  logic was_reset;
+  always @(posedge clk) begin
+    was_reset    <= !rst_n;
+    w_state_last <= w_state;
+    w_timer_last <= w_timer;
   end
 
 `ifdef SK_FORMAL_OWNERSHIP
   always @(posedge clk) begin
     if (initialized && rst_n) begin
-      // a new itag is never one that a tracker holds
+      // allocation takes the first itag at or after the pointer that is
+      // neither outstanding nor quarantined
       a_alloc_free : assert (!accept || !dut.itag_busy[dut.itag_next]);
-      // a completion frees at most one tracker
+      // a completion matches at most one tracker, and never one and a quarantine
       a_one_match : assert ((dut.match_vec & (dut.match_vec - 1'b1)) == '0);
+      a_late_dropped : assert (!dut.quar_match || dut.match_vec == '0);
+      a_busy : assert (dut.busy == |dut.outstanding_vec);
+    end
+  end
+`endif
+
+  // shared by both groups
+  always @(posedge clk) begin
+    if (initialized && rst_n) begin
+      // the request register belongs to the one tracker that is sending
+      a_send_tracker :
+      assert (!dut.atsi_valid_reg ||
+                               (dut.state_reg[dut.send_reg] == T_SEND &&
+                                dut.itag_reg[dut.send_reg] == dut.atsi_itag_reg));
+      // nothing is outstanding or quarantined while the first request waits
+      a_first_idle :
+      assert (!dut.first_reg ||
+                             (dut.quar_reg == '0 && dut.outstanding_vec == '0 &&
+                              !dut.atsi_valid_reg && !m_atsi_valid));
+      a_first_run : assert (dut.first_reg || !dut.first_run_reg);
+    end
+  end
+
+`ifdef SK_FORMAL_OWNERSHIP
+  for (genvar o = 1; o < 32; o = o + 1) begin : g_skip
+    wire [4:0] skipped = dut.alloc_ptr_reg + o[4:0];
+    always @(posedge clk) begin
+      if (initialized && rst_n) begin
+        a_alloc_order : assert (!(accept && o[4:0] < dut.itag_offset) || dut.itag_busy[skipped]);
+      end
+    end
+  end
+`endif
+
+`ifdef SK_FORMAL_WAIT
+  always @(posedge clk) begin
+    if (initialized && rst_n) begin
+      // the watched tracker times out exactly one period after its handshake
+      a_wait_age : assert (w_state != T_WAIT || w_timer + wait_age == period_wide);
+      a_expire_age : assert (!dut.expire_vec[watch_tracker] || wait_age == period_wide);
+      a_timer_runs :
+      assert (was_reset || w_state != T_WAIT || w_state_last != T_WAIT ||
+                             w_timer == w_timer_last - 40'd1);
+    end
+  end
+`endif
+
+`ifdef SK_FORMAL_QUARANTINE
+  always @(posedge clk) begin
+    if (initialized && rst_n) begin
+      // the shared period timer
+      a_period_bound :
+      assert (dut.first_run_reg ? dut.period_reg <= period : dut.period_reg < period);
+      // the watched itag stays quarantined for more than four periods and at
+      // most five, unless its late completion comes first
+      a_ticks_bound : assert (!q_valid || (q_ticks >= 3'd1 && q_ticks <= 3'd5));
+      a_quarantine_phase :
+      assert (!q_valid ||
+                                   (quar_age + {8'd0, dut.period_reg} >= q_periods &&
+                                    q_phase < period_wide));
+      a_quarantine_max : assert (!q_valid || quar_age < (period_wide << 2) + period_wide);
+      a_quarantine_min :
+      assert (!(q_valid && dut.tick && q_ticks == 3'd1) || quar_age >= (period_wide << 2));
+    end
+  end
+`endif
+
+`ifdef SK_FORMAL_COVER
+  // the proofs are not vacuous: a timeout, an expiry and a dropped late
+  // completion are reached from reset
+  always @(*) assume (cfg_ats_timeout <= 32'd2);
+  always @(posedge clk) begin
+    if (initialized && rst_n) begin
+      c_timeout : cover (dut.expire_vec[watch_tracker]);
+      c_expiry : cover (q_valid && dut.tick && q_ticks == 3'd1);
+      c_late_completion : cover (dut.quar_match);
     end
   end
 `endif
 
   genvar t, u;
   for (t = 0; t < TRACKERS; t = t + 1) begin : g_tracker
-    wire held = !dut.free_vec[t];
-    wire waiting = dut.state_reg[t] == T_WAIT;
-    wire quarantined = dut.state_reg[t] == T_QUAR;
-    wire stayed = !was_reset && state_last[t] == dut.state_reg[t];
-
-`ifdef SK_FORMAL_TIMERS
     always @(posedge clk) begin
       if (initialized && rst_n) begin
-        // a wait ends within one timeout period and a quarantine within four
-        a_wait_bound : assert (!waiting || dut.timer_reg[t] <= {2'b00, period});
-        a_quarantine_bound : assert (!quarantined || dut.timer_reg[t] <= {period, 2'b00});
-        a_timer_runs : assert (!(stayed && (waiting || quarantined)) ||
-                               dut.timer_reg[t] == timer_last[t] - 1'b1);
+        a_one_send :
+        assert (dut.state_reg[t] != T_SEND || (dut.atsi_valid_reg && dut.send_reg == t));
       end
     end
-`endif
-
 `ifdef SK_FORMAL_OWNERSHIP
+    always @(posedge clk) begin
+      if (initialized && rst_n) begin
+        // an outstanding itag is never quarantined, and only one tracker sends
+        a_not_quarantined :
+        assert (!outstanding(dut.state_reg[t]) || !dut.quar_reg[dut.itag_reg[t]]);
+      end
+    end
     for (u = t + 1; u < TRACKERS; u = u + 1) begin : g_other
       always @(posedge clk) begin
         if (initialized && rst_n) begin
-          // exclusive ownership of itags
-          a_itag_unique : assert (!(held && !dut.free_vec[u] && dut.itag_reg[t] == dut.itag_reg[u]));
+          a_itag_unique :
+          assert (!(outstanding(
+              dut.state_reg[t]
+          ) && outstanding(
+              dut.state_reg[u]
+          ) && dut.itag_reg[t] == dut.itag_reg[u]));
         end
       end
     end

@@ -6,49 +6,152 @@ module sk_cmd_ats_sva (
     input logic [          31:0] cfg_ats_timeout,
     input logic                  req_valid,
     input logic                  req_ready,
-    input logic [           1:0] state_reg      [8],
-    input logic [`SK_ITAG_W-1:0] itag_reg       [8],
-    input logic [          33:0] timer_reg      [8],
-    input logic [           7:0] free_vec,
+    input logic                  m_atsi_valid,
+    input logic                  busy,
+    input logic [           1:0] state_reg      [ 8],
+    input logic [`SK_ITAG_W-1:0] itag_reg       [ 8],
+    input logic [          31:0] timer_reg      [ 8],
+    input logic [           7:0] outstanding_vec,
     input logic [           7:0] match_vec,
+    input logic [           7:0] expire_vec,
+    input logic [          31:0] quar_reg,
+    input logic [           2:0] quar_ticks_reg [32],
+    input logic [          31:0] enter_vec,
+    input logic                  quar_match,
+    input logic [          31:0] period_reg,
+    input logic                  tick,
+    input logic                  first_reg,
+    input logic                  first_run_reg,
+    input logic                  atsi_valid_reg,
+    input logic [`SK_ITAG_W-1:0] atsi_itag_reg,
+    input logic [           2:0] send_reg,
+    input logic                  sent,
+    input logic [`SK_ITAG_W-1:0] alloc_ptr_reg,
+    input logic [`SK_ITAG_W-1:0] itag_offset,
     input logic [          31:0] itag_busy,
     input logic [`SK_ITAG_W-1:0] itag_next
 );
 
+  localparam T_SEND = 2'd1;
   localparam T_WAIT = 2'd2;
-  localparam T_QUAR = 2'd3;
 
   // a programmed timeout of 0 acts as 1
   wire [31:0] period = (cfg_ats_timeout == 32'd0) ? 32'd1 : cfg_ats_timeout;
+  wire [39:0] period_wide = {8'd0, period};
 
   wire accept = req_valid && req_ready;
 
+  // allocation
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> !itag_busy[itag_next]);
+  for (genvar o = 1; o < 32; o++) begin : g_skip
+    a_alloc_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        accept && o[4:0] < itag_offset |-> itag_busy[5'(alloc_ptr_reg + o[4:0])]);
+  end
+
+  // completions
   a_one_match :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(match_vec));
+  a_late_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) quar_match |-> match_vec == 8'd0);
 
-  genvar t, u;
-  for (t = 0; t < 8; t = t + 1) begin : g_tracker
-    a_wait_bound :
+  // request register and first request
+  a_send_tracker :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      atsi_valid_reg |-> state_reg[send_reg] == T_SEND && itag_reg[send_reg] == atsi_itag_reg);
+  a_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) busy == |outstanding_vec);
+  a_first_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_reg |-> quar_reg == 32'd0 && outstanding_vec == 8'd0 && !atsi_valid_reg &&
+      !m_atsi_valid);
+  a_first_run :
+  assert property (@(posedge clk) disable iff (!rst_n) first_reg || !first_run_reg);
+
+  // shared period timer
+  a_period_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_run_reg ? period_reg <= period : period_reg < period);
+
+  for (genvar t = 0; t < 8; t++) begin : g_tracker
+    wire outstanding = state_reg[t] == T_SEND || state_reg[t] == T_WAIT;
+
+    // cycles since the handshake
+    logic [39:0] wait_age;
+    always_ff @(posedge clk) begin
+      if (sent && send_reg == t) wait_age <= 40'd0;
+      else wait_age <= wait_age + 40'd1;
+    end
+
+    a_not_quarantined :
+    assert property (@(posedge clk) disable iff (!rst_n) outstanding |-> !quar_reg[itag_reg[t]]);
+    a_one_send :
     assert property (@(posedge clk) disable iff (!rst_n)
-        state_reg[t] == T_WAIT |-> timer_reg[t] <= {2'b00, period});
-    a_quarantine_bound :
+        state_reg[t] == T_SEND |-> atsi_valid_reg && send_reg == t);
+    a_wait_age :
     assert property (@(posedge clk) disable iff (!rst_n)
-        state_reg[t] == T_QUAR |-> timer_reg[t] <= {period, 2'b00});
+        state_reg[t] == T_WAIT |-> {8'd0, timer_reg[t]} + wait_age == period_wide);
+    a_expire_age :
+    assert property (@(posedge clk) disable iff (!rst_n) expire_vec[t] |-> wait_age == period_wide);
     a_timer_runs :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (state_reg[t] == T_WAIT || state_reg[t] == T_QUAR) ##1 state_reg[t] == $past(state_reg[t])
-        |-> timer_reg[t] == $past(timer_reg[t]) - 1'b1);
-    c_timeout :
-    cover property (@(posedge clk) disable iff (!rst_n) state_reg[t] == T_QUAR);
+        state_reg[t] == T_WAIT ##1 state_reg[t] == T_WAIT |->
+        timer_reg[t] == $past(
+        timer_reg[t]
+    ) - 32'd1);
 
-    for (u = t + 1; u < 8; u = u + 1) begin : g_other
+    for (genvar u = t + 1; u < 8; u++) begin : g_other
       a_itag_unique :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !free_vec[t] && !free_vec[u] |-> itag_reg[t] != itag_reg[u]);
+          outstanding && (state_reg[u] == T_SEND || state_reg[u] == T_WAIT) |->
+          itag_reg[t] != itag_reg[u]);
     end
   end
+
+  for (genvar i = 0; i < 32; i++) begin : g_itag
+    wire  [ 2:0] ticks = quar_ticks_reg[i];
+    logic [39:0] periods;
+    always_comb begin
+      case (ticks)
+        3'd5: periods = 40'd0;
+        3'd4: periods = period_wide;
+        3'd3: periods = period_wide << 1;
+        3'd2: periods = (period_wide << 1) + period_wide;
+        default: periods = period_wide << 2;
+      endcase
+    end
+
+    // cycles since the itag entered quarantine
+    logic [39:0] quar_age;
+    always_ff @(posedge clk) begin
+      if (enter_vec[i]) quar_age <= 40'd0;
+      else quar_age <= quar_age + 40'd1;
+    end
+
+    a_ticks_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        quar_reg[i] |-> ticks >= 3'd1 && ticks <= 3'd5);
+    a_quarantine_phase :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        quar_reg[i] |-> quar_age + {8'd0, period_reg} >= periods &&
+        quar_age + {8'd0, period_reg} - periods < period_wide);
+    a_quarantine_max :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        quar_reg[i] |-> quar_age < (period_wide << 2) + period_wide);
+    a_quarantine_min :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        quar_reg[i] && tick && ticks == 3'd1 |-> quar_age >= (period_wide << 2));
+  end
+
+  c_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n) expire_vec != 8'd0);
+  c_late_completion :
+  cover property (@(posedge clk) disable iff (!rst_n) quar_match);
+  c_expiry :
+  cover property (@(posedge clk) disable iff (!rst_n) tick && (quar_reg != 32'd0));
+  c_itags_exhausted :
+  cover property (@(posedge clk) disable iff (!rst_n) &itag_busy);
 
 endmodule
 

@@ -1,0 +1,32 @@
+[tasks]
+ownership
+wait
+quarantine
+reach
+
+# k-induction for any ATS_TIMEOUT held constant. The watched tracker and ITag
+# are free inputs held constant, so the proof covers every one of them. The
+# reach task shows a timeout, an expiry and a dropped late completion from
+# reset with ATS_TIMEOUT up to 2.
+[options]
+~reach: mode prove
+~reach: depth 2
+reach: mode cover
+reach: depth 24
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+ownership: read_slang -D SK_FORMAL_OWNERSHIP --top sk_cmd_ats_formal sk_cmd_ats.v sk_cmd_ats_formal.sv
+wait: read_slang -D SK_FORMAL_WAIT --top sk_cmd_ats_formal sk_cmd_ats.v sk_cmd_ats_formal.sv
+quarantine: read_slang -D SK_FORMAL_QUARANTINE --top sk_cmd_ats_formal sk_cmd_ats.v sk_cmd_ats_formal.sv
+reach: read_slang -D SK_FORMAL_COVER --top sk_cmd_ats_formal sk_cmd_ats.v sk_cmd_ats_formal.sv
+prep -top sk_cmd_ats_formal
+memory_map
+opt -fast
+
+[files]
+rtl/sk_defs.vh
+rtl/cmd/sk_cmd_ats.v
+dv/formal/sk_cmd_ats_formal.sv
