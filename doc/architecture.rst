@@ -392,10 +392,37 @@ interlocks of the reference talk *IO Memory Management Hardware Goes
 Mainstream* (section "Software Interface, Commands").
 
 The eight ATS trackers each hold one invalidation from its hand-over until
-its completion or timeout. ITags are allocated round robin, skipping ITags
-held by a tracker, and a timed-out tracker keeps its ITag in quarantine for
-four more timeout periods or until the late completion arrives. After reset
-the first invalidation waits one timeout period before it is presented.
+its completion, or after a timeout until its event has been passed on, which
+is the next cycle unless a ring halt event goes first. Only the ITag of a
+timed-out invalidation stays taken. It is quarantined in a 32-entry table
+indexed by ITag.
+
+.. list-table:: Quarantine state per ITag
+   :header-rows: 1
+
+   * - field
+     - bits
+     - meaning
+   * - quarantined
+     - 1
+     - Set at the timeout, reset to 0.
+   * - RID
+     - 16
+     - RID of the timed-out invalidation, compared with a completion of the
+       ITag.
+   * - ticks
+     - 3
+     - Ticks of the period timer still to come, 5 at the timeout.
+
+One period timer, shared by all ITags, ticks once every timeout period. A
+quarantine ends at its fifth tick, which comes more than four and at most
+five periods after the timeout, or at a completion with its RID and ITag,
+which is then dropped. A completion is compared with the eight trackers and
+with the one table entry of its ITag, so no search is needed. ITags are
+allocated round robin, skipping those that a tracker holds or that are
+quarantined, and a new invalidation waits while every ITag is taken. After
+reset the first invalidation restarts the period timer and is presented after
+its next tick.
 
 Events and interrupts
 ---------------------
