@@ -37,10 +37,11 @@ module sk_cmd_ats (
   localparam ITAGS = 1 << `SK_ITAG_W;
   localparam VA_PAGE_W = `SK_VA_W - `SK_VPN_W;
 
-  // the first tick can come in the cycle after the timeout, so five ticks
-  // of the shared period timer make at least four whole periods
-  localparam TICK_W = 3;
-  localparam QUARANTINE_TICKS = 3'd5;
+  // a quarantine lasts 32 ticks of an eighth of the period, or 4T ticks of
+  // one cycle for timeouts below 8, and one tick more because the first tick
+  // can come in the cycle after the timeout
+  localparam TICK_W = 6;
+  localparam TICKS_FULL = 6'd33;
 
   localparam T_FREE = 2'd0;
   localparam T_SEND = 2'd1;
@@ -61,7 +62,7 @@ module sk_cmd_ats (
   reg [`SK_RID_W-1:0] quar_rid_reg[0:ITAGS-1];
   reg [TICK_W-1:0] quar_ticks_reg[0:ITAGS-1];
 
-  // shared period timer
+  // shared timer of eighth periods
   reg [31:0] period_reg;
 
   // request out
@@ -101,6 +102,11 @@ module sk_cmd_ats (
   // a programmed timeout of 0 acts as 1
   wire [31:0] timeout_period = (cfg_ats_timeout == 32'd0) ? 32'd1 : cfg_ats_timeout;
   wire tick = (period_reg == 32'd0);
+
+  // an eighth of the period rounded up, reloaded as that less one
+  wire [31:0] eighth_reload = (timeout_period - 32'd1) >> 3;
+  wire short_period = (timeout_period < 32'd8);
+  wire [TICK_W-1:0] quarantine_ticks = short_period ? {1'b0, timeout_period[2:0], 2'b01} : TICKS_FULL;
 
   always @* begin
     held_vec = {ITAGS{1'b0}};
@@ -184,7 +190,7 @@ module sk_cmd_ats (
       if (first_start) begin
         period_reg <= timeout_period;
       end else if (tick) begin
-        period_reg <= timeout_period - 32'd1;
+        period_reg <= eighth_reload;
       end else begin
         period_reg <= period_reg - 32'd1;
       end
@@ -291,7 +297,7 @@ module sk_cmd_ats (
     end
   end
 
-  // quarantine, ended by the late completion or the fifth tick
+  // quarantine, ended by the late completion or the last tick
   always @(posedge clk) begin
     if (!rst_n) begin
       quar_reg <= {ITAGS{1'b0}};
@@ -302,15 +308,15 @@ module sk_cmd_ats (
       for (i = 0; i < ITAGS; i = i + 1) begin
         if (enter_vec[i]) begin
           quar_reg[i]       <= 1'b1;
-          quar_ticks_reg[i] <= QUARANTINE_TICKS;
+          quar_ticks_reg[i] <= quarantine_ticks;
         end else if (quar_reg[i]) begin
           if (quar_match && (atsc_itag_reg == i[`SK_ITAG_W-1:0])) begin
             quar_reg[i] <= 1'b0;
-          end else if (tick && (quar_ticks_reg[i] == 3'd1)) begin
+          end else if (tick && (quar_ticks_reg[i] == 6'd1)) begin
             quar_reg[i] <= 1'b0;
           end
           if (tick) begin
-            quar_ticks_reg[i] <= quar_ticks_reg[i] - 3'd1;
+            quar_ticks_reg[i] <= quar_ticks_reg[i] - 6'd1;
           end
         end
       end

@@ -629,8 +629,13 @@ module tb_cmd;
     end
   endtask
 
-  // itag state as the device sees it, with a quarantine of four to five
-  // timeout periods, of the old or the new timeout after a change
+  // itag state as the device sees it, with a quarantine of more than four
+  // timeout periods and at most an eighth of a period and 29 cycles more, of
+  // the old or the new timeout after a change
+  function automatic longint quarantine_max(input longint period);
+    return 4 * period + period / 8 + 29;
+  endfunction
+
   function automatic longint shortest(input longint period);
     return period < cfg_ats_timeout ? period : longint'(cfg_ats_timeout);
   endfunction
@@ -651,7 +656,7 @@ module tb_cmd;
     if (itag_out[i]) return 1'b1;
     if (itag_q_start[i] >= 0) begin
       if (itag_q_release[i] < 0)
-        return cycle <= itag_q_start[i] + 5 * longest(itag_q_length[i] / 4) + Margin;
+        return cycle <= itag_q_start[i] + quarantine_max(longest(itag_q_length[i] / 4)) + Margin;
       return cycle <= itag_q_release[i] + Margin;
     end
     return 1'b0;
