@@ -411,13 +411,16 @@ indexed by ITag.
      - RID of the timed-out invalidation, compared with a completion of the
        ITag.
    * - ticks
-     - 3
-     - Ticks of the period timer still to come, 5 at the timeout.
+     - 6
+     - Ticks of the shared timer still to come, 33 at the timeout, or
+       4 × ``ATS_TIMEOUT`` + 1 for a timeout below 8.
 
-One period timer, shared by all ITags, ticks once every timeout period. A
-quarantine ends at its fifth tick, which comes more than four and at most
-five periods after the timeout, or at a completion with its RID and ITag,
-which is then dropped. A completion is compared with the eight trackers and
+One timer, shared by all ITags, ticks once every eighth of the timeout
+period, rounded up, and every cycle for a timeout below 8. A quarantine ends
+at its last tick, or at a completion with its RID and ITag, which is then
+dropped. Because the first tick can come in the cycle after the timeout, the
+extra tick makes the quarantine longer than four periods, and it ends at most
+an eighth of a period and 29 cycles later. A completion is compared with the eight trackers and
 with the one table entry of its ITag, so no search is needed. ITags are
 allocated round robin, skipping those that a tracker holds or that are
 quarantined, and a new invalidation waits while every ITag is taken. After

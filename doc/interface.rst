@@ -1086,8 +1086,9 @@ same RID and ITag. A completion that matches none is dropped.
 An invalidation that gets no completion within ``ATS_TIMEOUT`` cycles of its
 ``m_atsi`` handshake times out. It logs an IOTLB-invalidate-timeout event and
 counts as complete, and its ITag is quarantined until a completion with its
-RID and ITag arrives (which is then dropped), or otherwise for more than four
-and at most five further ``ATS_TIMEOUT`` periods. A timed-out invalidation is
+RID and ITag arrives (which is then dropped), or otherwise for more than
+4 × ``ATS_TIMEOUT`` and at most 4.125 × ``ATS_TIMEOUT`` + 29 cycles after the
+timeout. A timed-out invalidation is
 no longer outstanding, so it does not count toward the eight, and only its
 ITag stays quarantined. A device that never answers therefore delays another
 device's invalidations by at most one ``ATS_TIMEOUT`` period while a free
