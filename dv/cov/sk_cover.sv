@@ -461,14 +461,13 @@ module sk_cover_ats (
     input logic                  req_valid,
     input logic                  req_ready,
     input logic [`SK_ITAG_W-1:0] alloc_ptr_reg,
+    input logic [          31:0] quar_reg,
     input logic [           1:0] state_reg    [8],
-    input logic [`SK_ITAG_W-1:0] itag_reg     [8],
-    input logic [          33:0] timer_reg    [8],
+    input logic [          31:0] timer_reg    [8],
     input logic [           7:0] match_vec
 );
 
   localparam T_WAIT = 2'd2;
-  localparam T_QUAR = 2'd3;
 
   covergroup cg_itag_skip with function sample (bit skipped);
     cp_itag_skip: coverpoint skipped {bins quarantined = {1'b1};}
@@ -483,10 +482,8 @@ module sk_cover_ats (
 
   always @(posedge clk) begin
     if (rst_n) begin
+      if (req_valid && req_ready && quar_reg[alloc_ptr_reg]) u_itag_skip.sample(1'b1);
       for (int t = 0; t < 8; t++) begin
-        if (req_valid && req_ready && state_reg[t] == T_QUAR && itag_reg[t] == alloc_ptr_reg) begin
-          u_itag_skip.sample(1'b1);
-        end
         if (match_vec[t] && state_reg[t] == T_WAIT && timer_reg[t] == '0) u_ats_race.sample(1'b1);
       end
     end
