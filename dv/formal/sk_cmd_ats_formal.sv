@@ -117,23 +117,25 @@ module sk_cmd_ats_formal (
   wire  [ 1:0] w_state = dut.state_reg[watch_tracker];
   wire  [39:0] w_timer = {8'd0, dut.timer_reg[watch_tracker]};
   wire         q_valid = dut.quar_reg[watch_itag];
-  wire  [ 2:0] q_ticks = dut.quar_ticks_reg[watch_itag];
-  // whole periods behind the watched itag, from its ticks so far
-  logic [39:0] q_periods;
-  always @(*) begin
-    case (q_ticks)
-      3'd5: q_periods = 40'd0;
-      3'd4: q_periods = period_wide;
-      3'd3: q_periods = period_wide << 1;
-      3'd2: q_periods = (period_wide << 1) + period_wide;
-      default: q_periods = period_wide << 2;
-    endcase
-  end
-  wire [39:0] q_phase = quar_age + {8'd0, dut.period_reg} - q_periods;
+  wire  [ 5:0] q_ticks = dut.quar_ticks_reg[watch_itag];
 
-  logic [1:0] w_state_last;
+  // a quarantine lasts quarantine_ticks ticks of an eighth of the period,
+  // and q_phase is how far the timer has run into the current tick
+  wire  [39:0] eighth_wide = {8'd0, ((period - 32'd1) >> 3) + 32'd1};
+  wire  [ 5:0] q_total = dut.quarantine_ticks;
+  wire  [ 5:0] q_ticks_seen = q_total - q_ticks;
+  logic [39:0] q_elapsed;
+  always @(*) begin
+    q_elapsed = 40'd0;
+    for (int e = 1; e <= 33; e++) begin
+      if (q_ticks_seen == e[5:0]) q_elapsed = 40'(e) * eighth_wide;
+    end
+  end
+  wire  [39:0] q_phase = quar_age + {8'd0, dut.period_reg} - q_elapsed;
+
+  logic [ 1:0] w_state_last;
   logic [39:0] w_timer_last;
-  logic was_reset;
+  logic        was_reset;
   always @(posedge clk) begin
     was_reset    <= !rst_n;
     w_state_last <= w_state;
@@ -196,21 +198,67 @@ module sk_cmd_ats_formal (
 `endif
 
 `ifdef SK_FORMAL_QUARANTINE
+  // ticks since the watched itag entered quarantine, and whether its
+  // quarantine could end in the last cycle
+  logic [ 5:0] q_seen;
+  logic        q_valid_last;
+  logic        q_end_last;
+  logic        tick_last;
+  logic        first_start_last;
+  logic [31:0] period_reg_last;
+  always @(posedge clk) begin
+    if (dut.enter_vec[watch_itag]) q_seen <= 6'd0;
+    else if (q_valid && dut.tick) q_seen <= q_seen + 6'd1;
+    q_valid_last <= q_valid;
+    q_end_last       <= (dut.quar_match && dut.atsc_itag_reg == watch_itag) ||
+        (dut.tick && q_ticks == 6'd1);
+    tick_last <= dut.tick;
+    first_start_last <= dut.first_start;
+    period_reg_last <= dut.period_reg;
+  end
+
   always @(posedge clk) begin
     if (initialized && rst_n) begin
-      // the shared period timer
+      // the shared timer ticks every eighth of a period, rounded up
       a_period_bound :
-      assert (dut.first_run_reg ? dut.period_reg <= period : dut.period_reg < period);
-      // the watched itag stays quarantined for more than four periods and at
-      // most five, unless its late completion comes first
-      a_ticks_bound : assert (!q_valid || (q_ticks >= 3'd1 && q_ticks <= 3'd5));
+      assert (dut.first_run_reg ? dut.period_reg <= period : {8'd0, dut.period_reg} < eighth_wide);
+      a_period_runs :
+      assert (was_reset || first_start_last ||
+                              ({8'd0, dut.period_reg} == (tick_last ? eighth_wide - 40'd1 :
+                                                           {8'd0, period_reg_last} - 40'd1)));
+      // the watched itag's first tick comes within an eighth of a period, and
+      // its quarantine ends only at its last tick or its late completion
+      a_ticks_bound : assert (!q_valid || (q_ticks >= 6'd1 && q_ticks <= q_total));
+      a_ticks_seen : assert (!q_valid || q_seen + q_ticks == q_total);
+      a_first_tick :
+      assert (!(q_valid && q_seen == 6'd0) || quar_age + {8'd0, dut.period_reg} < eighth_wide);
+      a_quarantine_kept : assert (was_reset || !q_valid_last || q_valid || q_end_last);
+      // so the quarantine is longer than 4T and at most 4.125T + 29 cycles
+      a_ticks_enough : assert ({34'd0, q_total - 6'd1} * eighth_wide >= (period_wide << 2));
+      a_ticks_few :
+      assert ((({34'd0, q_total} * eighth_wide) << 3) <=
+                            (period_wide << 5) + period_wide + 40'd232);
+    end
+  end
+`endif
+
+`ifdef SK_FORMAL_QUARANTINE_CYCLES
+  // the same bounds counted in cycles, for timeouts up to 4095 only, because
+  // the solver did not finish in 20 minutes for every timeout
+  always @(*) assume (cfg_ats_timeout <= 32'd4095);
+  always @(posedge clk) begin
+    if (initialized && rst_n) begin
+      a_period_bound :
+      assert (dut.first_run_reg ? dut.period_reg <= period : {8'd0, dut.period_reg} < eighth_wide);
+      a_ticks_bound : assert (!q_valid || (q_ticks >= 6'd1 && q_ticks <= q_total));
       a_quarantine_phase :
       assert (!q_valid ||
-                                   (quar_age + {8'd0, dut.period_reg} >= q_periods &&
-                                    q_phase < period_wide));
-      a_quarantine_max : assert (!q_valid || quar_age < (period_wide << 2) + period_wide);
+                                   (quar_age + {8'd0, dut.period_reg} >= q_elapsed &&
+                                    q_phase < eighth_wide));
+      a_quarantine_max :
+      assert (!q_valid || ((quar_age + 40'd1) << 3) <= (period_wide << 5) + period_wide + 40'd232);
       a_quarantine_min :
-      assert (!(q_valid && dut.tick && q_ticks == 3'd1) || quar_age >= (period_wide << 2));
+      assert (!(q_valid && dut.tick && q_ticks == 6'd1) || quar_age >= (period_wide << 2));
     end
   end
 `endif
@@ -222,7 +270,7 @@ module sk_cmd_ats_formal (
   always @(posedge clk) begin
     if (initialized && rst_n) begin
       c_timeout : cover (dut.expire_vec[watch_tracker]);
-      c_expiry : cover (q_valid && dut.tick && q_ticks == 3'd1);
+      c_expiry : cover (q_valid && dut.tick && q_ticks == 6'd1);
       c_late_completion : cover (dut.quar_match);
     end
   end

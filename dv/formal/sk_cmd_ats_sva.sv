@@ -8,20 +8,23 @@ module sk_cmd_ats_sva (
     input logic                  req_ready,
     input logic                  m_atsi_valid,
     input logic                  busy,
-    input logic [           1:0] state_reg      [ 8],
-    input logic [`SK_ITAG_W-1:0] itag_reg       [ 8],
-    input logic [          31:0] timer_reg      [ 8],
+    input logic [           1:0] state_reg       [ 8],
+    input logic [`SK_ITAG_W-1:0] itag_reg        [ 8],
+    input logic [          31:0] timer_reg       [ 8],
     input logic [           7:0] outstanding_vec,
     input logic [           7:0] match_vec,
     input logic [           7:0] expire_vec,
     input logic [          31:0] quar_reg,
-    input logic [           2:0] quar_ticks_reg [32],
+    input logic [           5:0] quar_ticks_reg  [32],
+    input logic [           5:0] quarantine_ticks,
     input logic [          31:0] enter_vec,
     input logic                  quar_match,
     input logic [          31:0] period_reg,
     input logic                  tick,
     input logic                  first_reg,
     input logic                  first_run_reg,
+    input logic                  first_start,
+    input logic [`SK_ITAG_W-1:0] atsc_itag_reg,
     input logic                  atsi_valid_reg,
     input logic [`SK_ITAG_W-1:0] atsi_itag_reg,
     input logic [           2:0] send_reg,
@@ -69,10 +72,29 @@ module sk_cmd_ats_sva (
   a_first_run :
   assert property (@(posedge clk) disable iff (!rst_n) first_reg || !first_run_reg);
 
-  // shared period timer
+  // shared timer of eighth periods
+  wire [39:0] eighth_wide = {8'd0, ((period - 32'd1) >> 3) + 32'd1};
   a_period_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      first_run_reg ? period_reg <= period : period_reg < period);
+      first_run_reg ? period_reg <= period : {8'd0, period_reg} < eighth_wide);
+  a_period_runs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && !first_start |=> {8'd0, period_reg} ==
+      ($past(
+      tick
+  ) ? eighth_wide - 40'd1 : {8'd0, $past(
+      period_reg
+  )} - 40'd1));
+
+  // a quarantine of quarantine_ticks ticks is longer than 4T and at most
+  // 4.125T + 29 cycles
+  a_ticks_enough :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      {34'd0, quarantine_ticks - 6'd1} * eighth_wide >= (period_wide << 2));
+  a_ticks_few :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (({34'd0, quarantine_ticks} * eighth_wide) << 3) <=
+      (period_wide << 5) + period_wide + 40'd232);
 
   for (genvar t = 0; t < 8; t++) begin : g_tracker
     wire outstanding = state_reg[t] == T_SEND || state_reg[t] == T_WAIT;
@@ -110,38 +132,43 @@ module sk_cmd_ats_sva (
   end
 
   for (genvar i = 0; i < 32; i++) begin : g_itag
-    wire  [ 2:0] ticks = quar_ticks_reg[i];
-    logic [39:0] periods;
-    always_comb begin
-      case (ticks)
-        3'd5: periods = 40'd0;
-        3'd4: periods = period_wide;
-        3'd3: periods = period_wide << 1;
-        3'd2: periods = (period_wide << 1) + period_wide;
-        default: periods = period_wide << 2;
-      endcase
-    end
+    wire  [ 5:0] ticks = quar_ticks_reg[i];
+    wire  [39:0] elapsed = {34'd0, quarantine_ticks - ticks} * eighth_wide;
 
-    // cycles since the itag entered quarantine
+    // cycles and ticks since the itag entered quarantine
     logic [39:0] quar_age;
+    logic [ 5:0] seen;
     always_ff @(posedge clk) begin
       if (enter_vec[i]) quar_age <= 40'd0;
       else quar_age <= quar_age + 40'd1;
+      if (enter_vec[i]) seen <= 6'd0;
+      else if (quar_reg[i] && tick) seen <= seen + 6'd1;
     end
+    wire ending = (quar_match && atsc_itag_reg == i) || (tick && ticks == 6'd1);
+
+    a_ticks_seen :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        quar_reg[i] |-> seen + ticks == quarantine_ticks);
+    a_first_tick :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        quar_reg[i] && seen == 6'd0 |-> quar_age + {8'd0, period_reg} < eighth_wide);
+    a_quarantine_kept :
+    assert property (@(posedge clk) disable iff (!rst_n) quar_reg[i] && !ending |=> quar_reg[i]);
 
     a_ticks_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
-        quar_reg[i] |-> ticks >= 3'd1 && ticks <= 3'd5);
+        quar_reg[i] |-> ticks >= 6'd1 && ticks <= quarantine_ticks);
     a_quarantine_phase :
     assert property (@(posedge clk) disable iff (!rst_n)
-        quar_reg[i] |-> quar_age + {8'd0, period_reg} >= periods &&
-        quar_age + {8'd0, period_reg} - periods < period_wide);
+        quar_reg[i] |-> quar_age + {8'd0, period_reg} >= elapsed &&
+        quar_age + {8'd0, period_reg} - elapsed < eighth_wide);
     a_quarantine_max :
     assert property (@(posedge clk) disable iff (!rst_n)
-        quar_reg[i] |-> quar_age < (period_wide << 2) + period_wide);
+        quar_reg[i] |-> ((quar_age + 40'd1) << 3) <=
+        (period_wide << 5) + period_wide + 40'd232);
     a_quarantine_min :
     assert property (@(posedge clk) disable iff (!rst_n)
-        quar_reg[i] && tick && ticks == 3'd1 |-> quar_age >= (period_wide << 2));
+        quar_reg[i] && tick && ticks == 6'd1 |-> quar_age >= (period_wide << 2));
   end
 
   c_timeout :

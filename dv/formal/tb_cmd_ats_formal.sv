@@ -3,10 +3,10 @@
 module tb_cmd_ats_formal;
 
   localparam int CYCLES = 40000;
-  localparam int TIMEOUT = 24;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  int timeout = 24;
   always #1 clk = ~clk;
 
   logic                   req_valid;
@@ -36,7 +36,7 @@ module tb_cmd_ats_formal;
   sk_cmd_ats dut (
       .clk               (clk),
       .rst_n             (rst_n),
-      .cfg_ats_timeout   (TIMEOUT),
+      .cfg_ats_timeout   (timeout),
       .req_valid         (req_valid),
       .req_ready         (req_ready),
       .req_rid           (req_rid),
@@ -86,7 +86,7 @@ module tb_cmd_ats_formal;
     // most devices answer at once so that itags wrap past quarantined ones
     if (m_atsi_valid && m_atsi_ready && $urandom_range(7) != 0) begin
       if ($urandom_range(3) != 0) pending.push_back('{m_atsi_rid, m_atsi_itag, cycle + 2});
-      else pending.push_back('{m_atsi_rid, m_atsi_itag, cycle + $urandom_range(5 * TIMEOUT)});
+      else pending.push_back('{m_atsi_rid, m_atsi_itag, cycle + $urandom_range(6 * timeout)});
     end
 
     s_atsc_valid <= 1'b0;
@@ -115,8 +115,10 @@ module tb_cmd_ats_formal;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (CYCLES / 2) @(posedge clk);
+    // a short timeout, quarantined for 4T + 1 cycles, after the second reset
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);
+    timeout = 3;
     rst_n <= 1'b1;
     repeat (CYCLES / 2) @(posedge clk);
     $display("TEST PASSED cmd_ats_formal");
