@@ -204,7 +204,7 @@ module sk_cmd_ats_formal (
   logic        q_valid_last;
   logic        q_end_last;
   logic        tick_last;
-  logic        first_start_last;
+  logic        first_reg_last;
   logic [31:0] period_reg_last;
   always @(posedge clk) begin
     if (dut.enter_vec[watch_itag]) q_seen <= 6'd0;
@@ -213,7 +213,7 @@ module sk_cmd_ats_formal (
     q_end_last       <= (dut.quar_match && dut.atsc_itag_reg == watch_itag) ||
         (dut.tick && q_ticks == 6'd1);
     tick_last <= dut.tick;
-    first_start_last <= dut.first_start;
+    first_reg_last <= dut.first_reg;
     period_reg_last <= dut.period_reg;
   end
 
@@ -222,8 +222,10 @@ module sk_cmd_ats_formal (
       // the shared timer ticks every eighth of a period, rounded up
       a_period_bound :
       assert (dut.first_run_reg ? dut.period_reg <= period : {8'd0, dut.period_reg} < eighth_wide);
+      a_reload : assert (dut.reload_reg == (was_reset ? 32'd0 : (period - 32'd1) >> 3));
+      a_reset_first : assert (!was_reset || dut.first_reg);
       a_period_runs :
-      assert (was_reset || first_start_last ||
+      assert (was_reset || first_reg_last ||
                               ({8'd0, dut.period_reg} == (tick_last ? eighth_wide - 40'd1 :
                                                            {8'd0, period_reg_last} - 40'd1)));
       // the watched itag's first tick comes within an eighth of a period, and
@@ -250,6 +252,8 @@ module sk_cmd_ats_formal (
     if (initialized && rst_n) begin
       a_period_bound :
       assert (dut.first_run_reg ? dut.period_reg <= period : {8'd0, dut.period_reg} < eighth_wide);
+      a_reload : assert (dut.reload_reg == (was_reset ? 32'd0 : (period - 32'd1) >> 3));
+      a_reset_first : assert (!was_reset || dut.first_reg);
       a_ticks_bound : assert (!q_valid || (q_ticks >= 6'd1 && q_ticks <= q_total));
       a_quarantine_phase :
       assert (!q_valid ||

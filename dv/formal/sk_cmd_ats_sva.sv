@@ -23,7 +23,7 @@ module sk_cmd_ats_sva (
     input logic                  tick,
     input logic                  first_reg,
     input logic                  first_run_reg,
-    input logic                  first_start,
+    input logic [          31:0] reload_reg,
     input logic [`SK_ITAG_W-1:0] atsc_itag_reg,
     input logic                  atsi_valid_reg,
     input logic [`SK_ITAG_W-1:0] atsi_itag_reg,
@@ -77,9 +77,14 @@ module sk_cmd_ats_sva (
   a_period_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       first_run_reg ? period_reg <= period : {8'd0, period_reg} < eighth_wide);
+  a_reset_first :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |=> first_reg && reload_reg == 32'd0);
+  a_reload :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n |=> reload_reg == (period - 32'd1) >> 3);
   a_period_runs :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && !first_start |=> {8'd0, period_reg} ==
+      rst_n && !first_reg |=> {8'd0, period_reg} ==
       ($past(
       tick
   ) ? eighth_wide - 40'd1 : {8'd0, $past(

@@ -103,8 +103,9 @@ module sk_cmd_ats (
   wire [31:0] timeout_period = (cfg_ats_timeout == 32'd0) ? 32'd1 : cfg_ats_timeout;
   wire tick = (period_reg == 32'd0);
 
-  // an eighth of the period rounded up, reloaded as that less one
-  wire [31:0] eighth_reload = (timeout_period - 32'd1) >> 3;
+  // an eighth of the period rounded up, reloaded as that less one from a
+  // register, which is right from the second cycle after reset
+  reg [31:0] reload_reg;
   wire short_period = (timeout_period < 32'd8);
   wire [TICK_W-1:0] quarantine_ticks = short_period ? {1'b0, timeout_period[2:0], 2'b01} : TICKS_FULL;
 
@@ -180,17 +181,19 @@ module sk_cmd_ats (
 
   // the first request after reset restarts the period timer and waits for
   // its tick, so that late completions of itags issued before the reset
-  // cannot match it; nothing is quarantined then
+  // cannot match it. Nothing is quarantined at that time.
   always @(posedge clk) begin
     if (!rst_n) begin
+      reload_reg    <= 32'd0;
       period_reg    <= 32'd0;
       first_reg     <= 1'b1;
       first_run_reg <= 1'b0;
     end else begin
+      reload_reg <= (timeout_period - 32'd1) >> 3;
       if (first_start) begin
         period_reg <= timeout_period;
       end else if (tick) begin
-        period_reg <= eighth_reload;
+        period_reg <= reload_reg;
       end else begin
         period_reg <= period_reg - 32'd1;
       end
