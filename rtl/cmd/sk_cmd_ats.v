@@ -189,7 +189,7 @@ module sk_cmd_ats (
       first_reg     <= 1'b1;
       first_run_reg <= 1'b0;
     end else begin
-      reload_reg <= (timeout_period - 32'd1) >> 3;
+      reload_reg <= (cfg_ats_timeout == 32'd0) ? 32'd0 : (cfg_ats_timeout - 32'd1) >> 3;
       if (first_start) begin
         period_reg <= timeout_period;
       end else if (tick) begin
