@@ -309,6 +309,23 @@ module sk_cmd_ats_formal (
       end
     end
 `endif
+`ifdef SK_FORMAL_WAIT
+    // handshakes are one a cycle, so no two trackers are due together
+    always @(posedge clk) begin
+      if (initialized && rst_n) begin
+        a_timer_bound : assert (dut.state_reg[t] != T_WAIT || dut.timer_reg[t] <= period);
+      end
+    end
+    for (u = t + 1; u < TRACKERS; u = u + 1) begin : g_timers
+      always @(posedge clk) begin
+        if (initialized && rst_n) begin
+          a_timers_distinct :
+          assert (!(dut.state_reg[t] == T_WAIT && dut.state_reg[u] == T_WAIT &&
+                    dut.timer_reg[t] == dut.timer_reg[u]));
+        end
+      end
+    end
+`endif
   end
 
 endmodule

@@ -111,6 +111,9 @@ module sk_cmd_ats_sva (
       else wait_age <= wait_age + 40'd1;
     end
 
+    a_timer_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        state_reg[t] == T_WAIT |-> timer_reg[t] <= period);
     a_not_quarantined :
     assert property (@(posedge clk) disable iff (!rst_n) outstanding |-> !quar_reg[itag_reg[t]]);
     a_one_send :
@@ -129,6 +132,9 @@ module sk_cmd_ats_sva (
     ) - 32'd1);
 
     for (genvar u = t + 1; u < 8; u++) begin : g_other
+      a_timers_distinct :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          state_reg[t] == T_WAIT && state_reg[u] == T_WAIT |-> timer_reg[t] != timer_reg[u]);
       a_itag_unique :
       assert property (@(posedge clk) disable iff (!rst_n)
           outstanding && (state_reg[u] == T_SEND || state_reg[u] == T_WAIT) |->

@@ -90,10 +90,11 @@ module sk_cmd_ats (
   reg [TRACKERS-1:0] outstanding_vec;
   reg [TRACKERS-1:0] log_vec;
   reg [TRACKERS-1:0] match_vec;
+  reg [TRACKERS-1:0] due_vec;
   reg [TRACKERS-1:0] expire_vec;
   reg [ITAGS-1:0] held_vec;
   reg [ITAGS-1:0] enter_vec;
-  reg [`SK_RID_W-1:0] enter_rid[0:ITAGS-1];
+  reg [TRK_W-1:0] expire_pick;
   reg [TRK_W-1:0] free_pick;
   reg [TRK_W-1:0] event_pick;
   integer t;
@@ -117,24 +118,34 @@ module sk_cmd_ats (
       log_vec[t] = (state_reg[t] == T_LOG);
       match_vec[t] = atsc_valid_reg && (state_reg[t] == T_WAIT) &&
           (itag_reg[t] == atsc_itag_reg) && (rid_reg[t] == atsc_rid_reg);
-      expire_vec[t] = (state_reg[t] == T_WAIT) && !match_vec[t] && (timer_reg[t] == 32'd0);
+      due_vec[t] = (state_reg[t] == T_WAIT) && !match_vec[t] && (timer_reg[t] == 32'd0);
       if (outstanding_vec[t]) begin
         held_vec[itag_reg[t]] = 1'b1;
       end
     end
   end
 
-  // itags entering quarantine, from the trackers that time out
+  // one tracker times out per cycle. Handshakes are one a cycle, so two are
+  // due together only after a change of ATS_TIMEOUT, and the later one then
+  // waits a cycle at 0.
+  always @* begin
+    expire_pick = {TRK_W{1'b0}};
+    for (t = TRACKERS - 1; t >= 0; t = t - 1) begin
+      if (due_vec[t]) begin
+        expire_pick = t[TRK_W-1:0];
+      end
+    end
+    for (t = 0; t < TRACKERS; t = t + 1) begin
+      expire_vec[t] = due_vec[t] && (expire_pick == t[TRK_W-1:0]);
+    end
+  end
+
+  wire [`SK_ITAG_W-1:0] expire_itag = itag_reg[expire_pick];
+  wire [ `SK_RID_W-1:0] expire_rid = rid_reg[expire_pick];
+
   always @* begin
     for (i = 0; i < ITAGS; i = i + 1) begin
-      enter_vec[i] = 1'b0;
-      enter_rid[i] = {`SK_RID_W{1'b0}};
-      for (t = 0; t < TRACKERS; t = t + 1) begin
-        if (expire_vec[t] && (itag_reg[t] == i[`SK_ITAG_W-1:0])) begin
-          enter_vec[i] = 1'b1;
-          enter_rid[i] = rid_reg[t];
-        end
-      end
+      enter_vec[i] = (|due_vec) && (expire_itag == i[`SK_ITAG_W-1:0]);
     end
   end
 
@@ -286,7 +297,7 @@ module sk_cmd_ats (
               state_reg[t] <= T_FREE;
             end else if (expire_vec[t]) begin
               state_reg[t] <= T_LOG;
-            end else begin
+            end else if (timer_reg[t] != 32'd0) begin
               timer_reg[t] <= timer_reg[t] - 32'd1;
             end
           end
@@ -329,7 +340,7 @@ module sk_cmd_ats (
   always @(posedge clk) begin
     for (i = 0; i < ITAGS; i = i + 1) begin
       if (enter_vec[i]) begin
-        quar_rid_reg[i] <= enter_rid[i];
+        quar_rid_reg[i] <= expire_rid;
       end
     end
   end
