@@ -395,7 +395,9 @@ The eight ATS trackers each hold one invalidation from its hand-over until
 its completion, or after a timeout until its event has been passed on, which
 is the next cycle unless a ring halt event goes first. Only the ITag of a
 timed-out invalidation stays taken. It is quarantined in a 32-entry table
-indexed by ITag.
+indexed by ITag. One tracker times out per cycle, which is enough because
+handshakes are one a cycle. After a change of ``ATS_TIMEOUT`` two trackers
+can be due together, and the later one then times out a cycle late.
 
 .. list-table:: Quarantine state per ITag
    :header-rows: 1

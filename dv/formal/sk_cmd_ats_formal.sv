@@ -246,7 +246,7 @@ module sk_cmd_ats_formal (
 
 `ifdef SK_FORMAL_QUARANTINE_CYCLES
   // the same bounds counted in cycles, for timeouts up to 4095 only, because
-  // the solver did not finish in 20 minutes for every timeout
+  // the solver did not finish in 15 minutes for every timeout
   always @(*) assume (cfg_ats_timeout <= 32'd4095);
   always @(posedge clk) begin
     if (initialized && rst_n) begin
