@@ -1086,18 +1086,17 @@ same RID and ITag. A completion that matches none is dropped.
 An invalidation that gets no completion within ``ATS_TIMEOUT`` cycles of its
 ``m_atsi`` handshake times out. It logs an IOTLB-invalidate-timeout event and
 counts as complete, and its ITag is quarantined until a completion with its
-RID and ITag arrives (which is then dropped), or otherwise for more than
-4 × ``ATS_TIMEOUT`` and at most 4.125 × ``ATS_TIMEOUT`` + 29 cycles after the
-timeout. A timed-out invalidation is
-no longer outstanding, so it does not count toward the eight, and only its
-ITag stays quarantined. A device that never answers therefore delays another
-device's invalidations by at most one ``ATS_TIMEOUT`` period while a free
-ITag remains. A completion that arrives within ``ATS_TIMEOUT`` cycles of the
-handshake always completes the invalidation, and one that arrives more than
-``ATS_TIMEOUT`` + 2 cycles after it never does. In between, exactly one of
-the two outcomes happens. ``ATS_TIMEOUT`` = 0 acts as 1. A change of
-``ATS_TIMEOUT`` may or may not apply to invalidations already outstanding
-and to ITags already quarantined.
+RID and ITag arrives (which is then dropped), or otherwise for more than 4 ×
+``ATS_TIMEOUT`` and at most 4.125 × ``ATS_TIMEOUT`` + 29 cycles after the
+timeout. A timed-out invalidation is no longer outstanding, so it does not
+count toward the eight, and only its ITag stays quarantined. A device that
+never answers therefore delays another device's invalidations by at most one
+``ATS_TIMEOUT`` period while a free ITag remains. A completion that arrives
+within ``ATS_TIMEOUT`` cycles of the handshake always completes the
+invalidation, and one that arrives more than ``ATS_TIMEOUT`` + 2 cycles after
+it never does. In between, exactly one of the two outcomes happens.
+``ATS_TIMEOUT`` = 0 acts as 1. A change of ``ATS_TIMEOUT`` may or may not
+apply to invalidations already outstanding and to ITags already quarantined.
 
 After reset no ATS invalidation is outstanding and every completion is
 dropped. The first ATS invalidation after reset is presented no earlier than
