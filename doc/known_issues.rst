@@ -45,9 +45,6 @@ Weaknesses
   other requesters joined to its walks.
 - Every stage-2 invalidation scans all 256 IOTLB sets, because nested
   entries can sit at any address.
-- A quarantined ITag keeps its ATS invalidation tracker, so a device that
-  never answers can occupy all eight trackers and delay ATS invalidations to
-  other devices until the quarantine periods pass.
 - Stage-1 root updates to the PASID-context cache are dropped when their
   four-entry queue is full, and PASID-entry fetches share the four context
   fetch buffers with device-entry fetches, so a burst of PASID misses makes
@@ -57,6 +54,11 @@ Weaknesses
 - When a result from cycle 3, one from cycle 5 and a parked result meet at the
   response queue, the parked one goes first, then cycle 5, then cycle 3, which
   is not strictly oldest first.
+- ITags come from one pool of 32, so a device that never answers can still
+  take every free ITag, and the bound of one timeout period on another
+  device's invalidations holds only while a free ITag remains. With 60 of
+  its invalidations among 30 answered ones at an ``ATS_TIMEOUT`` of 200, the
+  answering device waited up to 259 cycles (``make test``, unit ``cmd``).
 - Only one MSI write is in flight at a time, and the ring-halted MSI can leave
   ahead of queued events while event logging is stopped.
 
@@ -74,5 +76,11 @@ Checks
   assertions in every test.
 - Mutant 25 survives and is waived, because the field it changes is never
   read before it is written. Its equivalence is argued, not proved.
-- The proof of the ATS invalidation trackers is bounded to 10 cycles from
-  reset (``make formal``). Induction did not close.
+- The proof of the ATS invalidation trackers checks the quarantine length
+  in cycles only for ``ATS_TIMEOUT`` up to 4,095 (``make formal``, task
+  ``quarantine_cycles``), where the solver did not finish within 15 minutes
+  for every timeout. For every timeout it proves the tick count and the
+  tick period, from which the bounds follow.
+- The assertion ``a_reset_quiet`` of the request-unit checker sits under the
+  checker's ``disable iff (!rst_n)`` and so checks nothing. The port
+  handshakes in reset are checked by the top-level checker instead.
