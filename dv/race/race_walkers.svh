@@ -20,6 +20,7 @@ typedef struct {
 typedef struct {
   bit [15:0] rid;
   int chain;
+  int target;
   longint accept;
   longint response;
 } contention_request_t;
@@ -27,11 +28,19 @@ typedef struct {
 typedef struct {
   int walker;
   int chain;
+  int rid;
+  bit owned;
   longint start;
   longint finish;
   longint previous_finish;
   int reads;
 } contention_walk_t;
+
+typedef struct {
+  int walk;
+  longint from;
+  longint to;
+} contention_gap_t;
 
 // a miss needs this long from acceptance to wait for a walker, and a context
 // read of its requester this close before acceptance may still be in flight
@@ -48,6 +57,14 @@ int contention_path_reads[int];
 int contention_rid_group[int];
 bit contention_heavy[int];
 bit [47:0] contention_entry_line[int];
+
+// walk steps of each chain and target (key 2 * chain + target, target 1 for
+// the hole), merged over every image by position in the walk
+bit contention_step[int][int][bit [47:0]];
+int contention_steps[int];
+bit contention_step_end[int][int];
+int contention_start_limit[int];
+int contention_first_step[bit [47:0]][int];
 
 contention_read_t contention_reads[$];
 int contention_open[8];
@@ -86,7 +103,7 @@ always @(posedge clk) begin
       key = contention_key(s_req_rid, pasid, s_req_addr);
       chain = contention_chain_of.exists(key) ? contention_chain_of[key] : -1;
       contention_tag_request[s_req_tag] = contention_requests.size();
-      contention_requests.push_back('{s_req_rid, chain, cycle, -1});
+      contention_requests.push_back('{s_req_rid, chain, int'(s_req_addr[12]), cycle, -1});
     end
     if (m_rsp_valid && m_rsp_ready) begin
       int index;
@@ -100,9 +117,10 @@ end
 // tables
 
 // Every chain gets its own stage-1 tables below a root entry in a line of its
-// own, and its data pages have stage-2 leaves in lines of their own, so a walk
-// always ends on a line that only its chain reads. Stage-2 tables above those
-// leaves are shared by the chains of a domain.
+// own, and its data pages have stage-2 leaves in lines of their own. Stage-2
+// tables above those leaves are shared by the chains of a domain, and the
+// stage-2 leaves of two tables of one chain can share a line, which a nested
+// walk then reads twice.
 function automatic int contention_build_chain(int group, bit [15:0] rid, int pasid,
                                               bit [51:0] root, int depth, int index);
   group_t g;
@@ -209,6 +227,28 @@ function automatic bit [63:0] contention_hole(bit [63:0] va);
   return va | (64'h1 << 12);
 endfunction
 
+// A walk may begin at any step up to the stage-1 leaf, because the walk cache
+// holds table pointers of both stages and can skip any of the reads above it.
+function automatic void contention_add_steps(int key, bit [47:0] leaf_line);
+  int limit;
+  if (walk_entries.size() == 0) return;
+  limit = walk_entries.size() - 1;
+  foreach (walk_entries[j]) begin
+    bit [47:0] line;
+    line = walk_entries[j][51:4];
+    contention_step[key][j][line] = 1'b1;
+    if (!contention_first_step.exists(line) || !contention_first_step[line].exists(key) ||
+        contention_first_step[line][key] > j)
+      contention_first_step[line][key] = j;
+    if (line == leaf_line && j < limit) limit = j;
+  end
+  contention_step_end[key][walk_entries.size()-1] = 1'b1;
+  if (!contention_steps.exists(key) || contention_steps[key] < walk_entries.size())
+    contention_steps[key] = walk_entries.size();
+  if (!contention_start_limit.exists(key) || contention_start_limit[key] < limit)
+    contention_start_limit[key] = limit;
+endfunction
+
 // lines of every chain's walks on the current image, added to those of the
 // earlier images; a line read by two chains is shared
 function automatic void contention_add_paths();
@@ -230,6 +270,7 @@ function automatic void contention_add_paths();
       if (!contention_path_reads.exists(i) || walk_entries.size() > contention_path_reads[i])
         contention_path_reads[i] = walk_entries.size();
       foreach (walk_entries[j]) contention_path[i][walk_entries[j][51:4]] = 1'b1;
+      contention_add_steps(2 * i + t, c.leaf[51:4]);
     end
     foreach (c.data_gpa[d]) begin
       walk_entries.delete();
@@ -316,71 +357,130 @@ endtask
 
 // walks seen on the walker IDs
 
-// Reads of a line shared between chains are given to the next read of a line
-// that only one chain reads on the same walker. A walk ends on such a line,
-// so the split between walks is exact. Two walks of one chain in a row on one
-// walker are told apart by the walker reading one of the chain's own lines
-// again.
-function automatic void contention_walks(ref contention_walk_t walks[$], ref int unknown_reads);
+int contention_key_requests[int][$];
+
+// a request of the key accepted before from and not answered before at
+function automatic bit contention_alive(int key, longint from, longint at);
+  int list[$];
+  if (!contention_key_requests.exists(key)) return 1'b0;
+  list = contention_key_requests[key];
+  foreach (list[k]) begin
+    contention_request_t q;
+    q = contention_requests[list[k]];
+    if (q.accept < from && (q.response < 0 || q.response >= at)) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+function automatic int contention_next_step(int key, int position, bit [47:0] line);
+  for (int q = position + 1; q < contention_steps[key]; q++)
+    if (contention_step[key].exists(q) && contention_step[key][q].exists(line)) return q;
+  return -1;
+endfunction
+
+function automatic contention_walk_t contention_close(int walker, int run[$], int at[int],
+                                                     bit owned, longint previous);
+  contention_walk_t w;
+  w.walker = walker;
+  w.chain = -1;
+  w.rid = -1;
+  w.owned = owned;
+  foreach (at[key]) begin
+    int rid;
+    rid = contention_chains[key / 2].rid;
+    if (w.chain < 0) begin
+      w.chain = key / 2;
+      w.rid = rid;
+    end else begin
+      if (w.chain != key / 2) w.chain = -2;
+      if (w.rid != rid) w.rid = -2;
+    end
+  end
+  if (w.chain < 0) w.chain = -1;
+  if (w.rid < 0) w.rid = -1;
+  w.start = contention_reads[run[0]].ar;
+  w.finish = contention_reads[run[$]].r;
+  w.previous_finish = previous;
+  w.reads = run.size();
+  return w;
+endfunction
+
+// Each read either continues the walk in progress, at a later step of a chain
+// and target that still has a request from before the walk began, or begins
+// a walk for an outstanding request at a step no deeper than the stage-1 leaf.
+// A read that can do both after a step at which the walk may have ended is
+// kept in the walk, and the cycles between are recorded as a gap, in which
+// the walker may have been free.
+function automatic void contention_walks(ref contention_walk_t walks[$],
+                                         ref contention_gap_t gaps[$], ref int unknown_reads);
   walks.delete();
+  gaps.delete();
   unknown_reads = 0;
+  contention_key_requests.delete();
+  foreach (contention_requests[k])
+    if (contention_requests[k].chain >= 0)
+      contention_key_requests[2 * contention_requests[k].chain + contention_requests[k].target]
+          .push_back(k);
+
   for (int walker = 0; walker < 8; walker++) begin
-    int pending[$];
     int run[$];
-    bit own[bit [47:0]];
-    int chain;
+    int at[int];
+    bit owned;
     longint previous;
-    chain = -1;
     previous = -1;
+    owned = 1'b0;
     foreach (contention_reads[i]) begin
-      int owner;
-      if (contention_reads[i].walker != walker) continue;
-      if (!contention_owner.exists(contention_reads[i].line)) begin
+      contention_read_t r;
+      int next[int];
+      int fresh[int];
+      int starts[int];
+      bit may_end;
+      r = contention_reads[i];
+      if (r.walker != walker) continue;
+      if (!contention_first_step.exists(r.line)) begin
         unknown_reads++;
         if (unknown_reads <= 5)
           fail($sformatf("walker %0d read line %h at cycle %0d, which no walk of any image reads",
-                         walker, {contention_reads[i].line, 4'h0}, contention_reads[i].ar));
+                         walker, {r.line, 4'h0}, r.ar));
         continue;
       end
-      owner = contention_owner[contention_reads[i].line];
-      if (owner < 0) begin
-        pending.push_back(i);
-        continue;
+
+      may_end = 1'b0;
+      foreach (at[key]) begin
+        int q;
+        if (contention_step_end[key].exists(at[key])) may_end = 1'b1;
+        if (owned && !contention_alive(key, contention_reads[run[0]].ar, r.ar)) continue;
+        q = contention_next_step(key, at[key], r.line);
+        if (q >= 0) next[key] = q;
       end
-      if (owner != chain || own.exists(contention_reads[i].line)) begin
-        if (chain >= 0) begin
-          contention_walk_t w;
-          w.walker = walker;
-          w.chain = chain;
-          w.start = contention_reads[run[0]].ar;
-          w.finish = contention_reads[run[$]].r;
-          w.previous_finish = previous;
-          w.reads = run.size();
-          walks.push_back(w);
-          previous = w.finish;
+
+      starts = contention_first_step[r.line];
+      foreach (starts[key])
+        if (starts[key] <= contention_start_limit[key] && contention_alive(key, r.ar, r.ar))
+          fresh[key] = starts[key];
+
+      if (next.num() > 0) begin
+        if (may_end && fresh.num() > 0) begin
+          contention_gap_t gap;
+          gap.walk = walks.size();
+          gap.from = contention_reads[run[$]].r;
+          gap.to = r.ar;
+          gaps.push_back(gap);
+        end
+        at = next;
+      end else begin
+        if (run.size() > 0) begin
+          walks.push_back(contention_close(walker, run, at, owned, previous));
+          previous = walks[$].finish;
         end
         run.delete();
-        own.delete();
-        chain = owner;
+        owned = fresh.num() > 0;
+        if (owned) at = fresh;
+        else at = contention_first_step[r.line];
       end
-      foreach (pending[k]) run.push_back(pending[k]);
-      pending.delete();
       run.push_back(i);
-      own[contention_reads[i].line] = 1'b1;
     end
-    if (chain >= 0) begin
-      contention_walk_t w;
-      w.walker = walker;
-      w.chain = chain;
-      w.start = contention_reads[run[0]].ar;
-      w.finish = contention_reads[run[$]].r;
-      w.previous_finish = previous;
-      w.reads = run.size();
-      walks.push_back(w);
-    end
-    if (pending.size() > 0)
-      fail($sformatf("walker %0d ended on %0d reads of shared lines, from cycle %0d", walker,
-                     pending.size(), contention_reads[pending[0]].ar));
+    if (run.size() > 0) walks.push_back(contention_close(walker, run, at, owned, previous));
   end
 endfunction
 
@@ -442,7 +542,9 @@ endfunction
 // are free, and requests that wait inside the block. A walker counts as held
 // only from its first read to its last read return, and a request as waiting
 // only over the interval above, so the checks below see a subset of the
-// cases the rules cover.
+// cases the rules cover. A limit window is skipped when its walk has no
+// outstanding request or when the count of held walkers reaches four only
+// with walks that have a gap in the window.
 task automatic contention_check();
   contention_walk_t walks[$];
   int chain_walks[int][$];
@@ -451,17 +553,32 @@ task automatic contention_check();
   int waiters[$];
   longint wait_from[int];
   longint wait_to[int];
+  contention_gap_t gaps[$];
+  int walk_gaps[int][$];
   int unknown_reads;
+  int orphan_walks;
+  int vague_walks;
   int limit_cases;
   int limit_near;
   int limit_failures;
+  int limit_skipped;
   int order_cases;
   int longest;
-  contention_walks(walks, unknown_reads);
+  contention_walks(walks, gaps, unknown_reads);
+  orphan_walks = 0;
+  vague_walks = 0;
   foreach (walks[w]) begin
-    chain_walks[walks[w].chain].push_back(w);
-    rid_walks[contention_chains[walks[w].chain].rid].push_back(w);
+    if (!walks[w].owned) begin
+      orphan_walks++;
+      if (orphan_walks <= 5)
+        fail($sformatf("walker %0d began a walk at cycle %0d that no outstanding request can own",
+                       walks[w].walker, walks[w].start));
+    end
+    if (walks[w].chain < 0) vague_walks++;
+    if (walks[w].chain >= 0) chain_walks[walks[w].chain].push_back(w);
+    if (walks[w].rid >= 0) rid_walks[walks[w].rid].push_back(w);
   end
+  foreach (gaps[g]) walk_gaps[gaps[g].walk].push_back(g);
   foreach (contention_requests[k])
     if (contention_requests[k].chain >= 0)
       chain_requests[contention_requests[k].chain].push_back(k);
@@ -476,6 +593,12 @@ task automatic contention_check();
     if (chain_walks.exists(chain))
       contention_wait_interval(k, walks, chain_walks[chain], chain_requests[chain], from, to);
     else contention_wait_interval(k, walks, no_walks, no_requests, from, to);
+    // a walk that no single chain owns may have served this request
+    foreach (walks[w])
+      if (walks[w].chain < 0 && walks[w].rid == contention_requests[k].rid &&
+          walks[w].start > contention_requests[k].accept &&
+          walks[w].start < contention_requests[k].response)
+        from = to;
     if (from < to) begin
       waiters.push_back(k);
       wait_from[k] = from;
@@ -490,7 +613,7 @@ task automatic contention_check();
     if (walks[w].reads > 48)
       fail($sformatf("walker %0d made %0d table reads in one walk from cycle %0d",
                      walks[w].walker, walks[w].reads, walks[w].start));
-    else if (walks[w].reads > contention_path_reads[walks[w].chain])
+    else if (walks[w].chain >= 0 && walks[w].reads > contention_path_reads[walks[w].chain])
       fail($sformatf(
            "walker %0d made %0d reads in a walk of chain %0d from cycle %0d, its path has %0d",
            walks[w].walker, walks[w].reads, walks[w].chain, walks[w].start,
@@ -524,14 +647,20 @@ task automatic contention_check();
   limit_cases = 0;
   limit_near = 0;
   limit_failures = 0;
+  limit_skipped = 0;
   foreach (walks[w]) begin
     bit [15:0] rid;
     longint t0;
     longint t1;
     int held;
+    int unsure;
     int waiting;
     if (walks[w].previous_finish < 0) continue;
-    rid = contention_chains[walks[w].chain].rid;
+    if (walks[w].rid < 0) begin
+      limit_skipped++;
+      continue;
+    end
+    rid = 16'(walks[w].rid);
     t0 = walks[w].previous_finish;
     t1 = walks[w].start;
     waiting = -1;
@@ -542,14 +671,37 @@ task automatic contention_check();
         waiting = k;
     end
     if (waiting < 0) continue;
-    limit_cases++;
+    if (!walks[w].owned) begin
+      limit_skipped++;
+      continue;
+    end
+
+    // a walk with a gap in the window may have been free in it
     held = 0;
+    unsure = 0;
     begin
       int list[$];
       list = rid_walks[rid];
-      foreach (list[i])
-        if (list[i] != w && walks[list[i]].start <= t0 && walks[list[i]].finish >= t1) held++;
+      foreach (list[i]) begin
+        int h;
+        bit gap;
+        h = list[i];
+        if (h == w || walks[h].start > t0 || walks[h].finish < t1) continue;
+        gap = 1'b0;
+        if (walk_gaps.exists(h)) begin
+          int marks[$];
+          marks = walk_gaps[h];
+          foreach (marks[g]) if (gaps[marks[g]].from <= t1 && gaps[marks[g]].to >= t0) gap = 1'b1;
+        end
+        if (gap || !walks[h].owned) unsure++;
+        else held++;
+      end
     end
+    if (held < 4 && held + unsure >= 4) begin
+      limit_skipped++;
+      continue;
+    end
+    limit_cases++;
     if (held >= 3) limit_near++;
     if (held >= 4) limit_failures++;
     if (held >= 4 && limit_failures <= 10)
@@ -601,7 +753,7 @@ task automatic contention_check();
     end
     if (older >= 0)
       fail({$sformatf("walker %0d started a walk of RID %0d at cycle %0d for requests from %0d, ",
-                      walks[w].walker, contention_chains[walks[w].chain].rid, t1, oldest),
+                      walks[w].walker, walks[w].rid, t1, oldest),
             $sformatf("while older request %0d of RID %0d, accepted at %0d, waited past %0d", older,
                       contention_requests[older].rid, contention_requests[older].accept,
                       wait_to[older])});
@@ -611,6 +763,8 @@ task automatic contention_check();
            walks.size(), longest, waiters.size());
   $display("FIGURE walker_contention limit windows %0d, %0d with three others held", limit_cases,
            limit_near);
+  $display("FIGURE walker_contention limit windows skipped %0d, walk gaps %0d, shared walks %0d",
+           limit_skipped, gaps.size(), vague_walks);
   $display("FIGURE walker_contention order windows %0d", order_cases);
   if (limit_cases < 10 || order_cases < 10)
     fail($sformatf("walker checks applied to %0d limit and %0d order windows, fewer than 10",
