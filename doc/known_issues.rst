@@ -18,12 +18,7 @@ Targets missed
 Failing tests
 -------------
 
-- Race ``walker_contention_random`` (seeds 1 to 4, ``make test``) fails its
-  walker-limit check, while every response, event and invariant check passes
-  and the bound checkers of the same rules fire nothing. The test infers the
-  end of a walk from a read of a line that only one table chain reads, but a
-  nested walk reads several such lines, so one walk can be counted as two and
-  its second part as a walker given to a RID that already holds four.
+None.
 
 Weaknesses
 ----------

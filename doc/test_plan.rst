@@ -426,7 +426,10 @@ watchdog like every other test.
        50 to 300 cycles of memory latency, on four seeds. Every response
        against the model, no walker given to a RID that holds four while
        another RID waits, and no walker given to a younger miss while an
-       older eligible miss waits, judged from the walkers' read addresses.
+       older eligible miss waits. Each walker read is assigned to the walk
+       of an outstanding request from the model's table lines for that
+       request, and limit windows that the ports cannot settle are skipped
+       and counted.
    * - ``walk_cache_domain_invalidate``
      - sys
      - Stage-1 and stage-2 invalidate pages of one of two nested domains
