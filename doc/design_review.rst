@@ -170,15 +170,17 @@ it, and the four-walker limit per requester, rows B1 and B2.
        lag by two cycles, so two reservations within about eight cycles give
        one RID a fifth walker while another RID waits.
      - medium
-     - Not fixed. Listed in the known issues. The fix returns the RID of the
-       reserved slot to the walker unit and spaces reservations until the
-       marks have settled.
-     - none yet
+     - A walker counts against its RID from the cycle after its reservation
+       or start, per-slot capped marks are kept exactly and registered a
+       cycle ahead, and reservations and starts are spaced so that no mark
+       is used before it has settled.
+     - race ``walker_rid_limit``, ``walker_contention_random``, assertion
+       ``a_walker_limit``
    * - later B2
      - Four-walker limit: with two RIDs at four walkers each, only one is
        named, so a slot of the other takes a freed walker while a third RID
        waits.
      - medium
-     - Not fixed. Listed in the known issues. The fix names both RIDs.
-     - none yet
-
+     - Every slot carries its own capped mark, so every RID at its limit is
+       passed over.
+     - race ``walker_contention_random``, assertion ``a_walker_limit``
