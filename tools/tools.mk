@@ -1,5 +1,8 @@
-# simulator: poppy, sim_run(FILELIST,TOP,SEED,PLUSARGS,DIR)
-sim_run = poppy sim --timescale 1ns/1ps -f $(1) --top $(2) --seed $(3) $(4)
+# simulator: poppy, sim_run(FILELIST,TOP,SEED,PLUSARGS,DIR,DUT)
+# every instance of the DUT modules starts in random two-state values drawn
+# from SEED, and the testbench stays in four states
+sim_run = poppy sim --timescale 1ns/1ps -f $(1) --top $(2) --seed $(3) \
+  $(if $(strip $(6)),--two-state=random:$(3) $(foreach module,$(6),--two-state-module $(module))) $(4)
 
 # elaboration checks: gatesyn lint with the chip rules, refusing latches, loops
 # and undriven or multiply driven nets
