@@ -30,13 +30,17 @@ test:
 mutants:
 	python3 dv/mutants/run.py
 
+# modules under test, which start from a random state drawn from the seed
+UNIT_DUT = $(or $(UNIT_DUT_$(NAME)),sk_$(NAME))
+UNIT_DUT_lib := sk_fifo sk_rr_arb sk_ram_sp
+
 sim-unit:
 	@mkdir -p $(BUILD)/unit/$(NAME)
-	$(call sim_run,dv/unit/$(NAME)/tb.f,tb_$(NAME),$(SEED),,$(BUILD)/unit/$(NAME))
+	$(call sim_run,dv/unit/$(NAME)/tb.f,tb_$(NAME),$(SEED),,$(BUILD)/unit/$(NAME),$(UNIT_DUT))
 
 sim-suite:
 	@mkdir -p $(BUILD)/$(SUITE)
-	$(call sim_run,dv/$(SUITE)/tb.f,tb_$(SUITE),$(SEED),+test=$(NAME),$(BUILD)/$(SUITE))
+	$(call sim_run,dv/$(SUITE)/tb.f,tb_$(SUITE),$(SEED),+test=$(NAME),$(BUILD)/$(SUITE),$(TOP))
 
 test-unit-%:
 	$(MAKE) sim-unit NAME=$* SEED=$(SEED)
