@@ -149,9 +149,10 @@ module tb_lib;
       @(posedge clk);
       #0.1;
       ram_en = 1'b0;
+      // a word never written may hold anything
       if (ram_we) begin
         ram_model[address] = ram_wdata;
-      end else if (ram_model[address] !== ram_rdata) begin
+      end else if (!$isunknown(ram_model[address]) && ram_model[address] !== ram_rdata) begin
         $error("ram: read %h at %0d, expected %h", ram_rdata, address, ram_model[address]);
         errors++;
       end
