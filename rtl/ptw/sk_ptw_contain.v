@@ -357,6 +357,7 @@ module sk_ptw_contain (
       rd_valid_reg <= 1'b0;
       cut_valid_reg <= 1'b0;
       st_valid_reg <= 1'b0;
+      st_rid_reg <= {`SK_RID_W{1'b0}};
     end else begin
       if (sweep_reg) begin
         sweep_row_reg <= sweep_row_reg + 1'b1;
@@ -393,6 +394,7 @@ module sk_ptw_contain (
       cut_valid_reg <= take_set;
       if (take_set) begin
         st_valid_reg <= 1'b1;
+        st_rid_reg   <= ent_rid_reg[cand_idx];
       end
     end
   end
@@ -416,7 +418,6 @@ module sk_ptw_contain (
     end
     if (take_set) begin
       cut_rid_reg <= ent_rid_reg[cand_idx];
-      st_rid_reg  <= ent_rid_reg[cand_idx];
     end
   end
 
