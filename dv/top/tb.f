@@ -1,5 +1,6 @@
 +incdir+rtl
 -f rtl/sk_iommu.f
+-f dv/sva/sva.f
 dv/sva/sk_ptw_walk_sva.sv
 dv/sva/sk_req_order_sva.sv
 +incdir+dv/top
