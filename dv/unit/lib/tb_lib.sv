@@ -70,6 +70,7 @@ module tb_lib;
 
   logic [WIDTH-1:0] queue[$];
   logic [31:0] ram_model[64];
+  bit ram_written[64];
   int errors = 0;
   localparam int ERROR_LIMIT = 10;
   int pushed = 0;
@@ -151,8 +152,9 @@ module tb_lib;
       ram_en = 1'b0;
       // a word never written may hold anything
       if (ram_we) begin
-        ram_model[address] = ram_wdata;
-      end else if (!$isunknown(ram_model[address]) && ram_model[address] !== ram_rdata) begin
+        ram_model[address]   = ram_wdata;
+        ram_written[address] = 1'b1;
+      end else if (ram_written[address] && ram_model[address] !== ram_rdata) begin
         $error("ram: read %h at %0d, expected %h", ram_rdata, address, ram_model[address]);
         errors++;
       end
@@ -170,7 +172,8 @@ module tb_lib;
     ram_addr = '0;
     ram_wdata = '0;
     for (int i = 0; i < 64; i++) begin
-      ram_model[i] = 'x;
+      ram_model[i]   = 'x;
+      ram_written[i] = 1'b0;
     end
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
