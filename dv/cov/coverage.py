@@ -20,6 +20,8 @@ TEST_PLAN = "doc/test_plan.rst"
 VERILATOR = [
     "verilator", "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
     "--timescale", "1ns/1ps", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    # every variable starts from a random value drawn from the run's seed
+    "--x-initial", "unique", "--x-assign", "unique",
     # the suites' test dispatchers become one very large function, which builds
     # in minutes at -O0 and in far longer with optimization
     "--output-split", "20000", "--output-split-cfuncs", "2000",
@@ -66,8 +68,8 @@ def run(bench, test, binary, root):
     label = f"{kind}_{name}_{seed}" if kind == "unit" else f"{suite}_{name}_{seed}"
     data = os.path.join(root, "data", label + ".dat")
     log = os.path.join(root, "logs", label + ".log")
-    command = [binary, f"+verilator+seed+{seed}", f"+seed={seed}", f"+test={name}",
-               f"+verilator+coverage+file+{data}"]
+    command = [binary, "+verilator+rand+reset+2", f"+verilator+seed+{seed}", f"+seed={seed}",
+               f"+test={name}", f"+verilator+coverage+file+{data}"]
     start = time.time()
     with open(log, "w") as out:
         try:
