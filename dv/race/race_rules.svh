@@ -187,20 +187,20 @@ task automatic ats_timeout_sweep(int settings[2]);
         address = 64'h7000_0000 + 64'(s * 64 + (delay - timeout + 4) * 4 + n) * 64'h1000;
         atsc_delay_min = delay;
         atsc_delay_max = delay;
-        first = rc.atsi_log.size();
+        first = harness.rc.atsi_log.size();
         seen = atsc_cycle_seen.size();
         commands.push_back(cmd_inv_iotlb(3, 0, address, 12));
         cmd_then_wait(commands);
         wait_completions();
         while (atsc_cycle_seen.size() == seen) @(posedge clk);
-        offset = atsc_cycle_seen[seen] - rc.atsi_log[first].cycle;
+        offset = atsc_cycle_seen[seen] - harness.rc.atsi_log[first].cycle;
 
         // exactly one outcome inside the window, the fixed one outside it
         v = '{default: 0};
         v.kind = `SK_EVT_IOTLB_INV_TIMEOUT;
         v.rid = 3;
         v.count = 1;
-        v.addr = rc.atsi_log[first].addr;
+        v.addr = harness.rc.atsi_log[first].addr;
         x.options.delete();
         if (offset > timeout) begin
           x.options.push_back(v);
@@ -248,7 +248,7 @@ task automatic test_fence_epoch_full();
     int first_atsi;
     int stores;
     bit [127:0] commands[$];
-    first_atsi = rc.atsi_log.size();
+    first_atsi = harness.rc.atsi_log.size();
     release_hold <= 1'b1;
 
     // every epoch gets a write that is not released
@@ -270,12 +270,12 @@ task automatic test_fence_epoch_full();
       if (waits[i].done && i >= stores - (round == 2 ? 2 : 1))
         fail($sformatf("completion wait %0d stored with every release held", i));
     $display("FIGURE fence_epoch_full round %0d: %0d of 6 ats invalidations out while held",
-             round, rc.atsi_log.size() - first_atsi);
+             round, harness.rc.atsi_log.size() - first_atsi);
     release_hold <= 1'b0;
     wait_completions();
-    if (rc.atsi_log.size() - first_atsi != 6)
+    if (harness.rc.atsi_log.size() - first_atsi != 6)
       fail($sformatf("%0d ats invalidations presented, 6 expected",
-                     rc.atsi_log.size() - first_atsi));
+                     harness.rc.atsi_log.size() - first_atsi));
     wait_idle();
   end
   mem_latency_min = 50;

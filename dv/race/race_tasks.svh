@@ -161,25 +161,25 @@ task automatic wait_completions(int limit = 200000);
 endtask
 
 task automatic wait_responses(int limit = 200000);
-  rc.wait_responses(limit);
+  harness.rc.wait_responses(limit);
 endtask
 
 task automatic wait_idle(int limit = 200000);
-  rc.wait_idle(limit);
+  harness.rc.wait_idle(limit);
 endtask
 
 task automatic send(bit [15:0] rid, bit pasid_valid, bit [19:0] pasid, bit [63:0] va, int len,
                     bit write, int kind);
-  rc.send(rid, pasid_valid, pasid, va, len, write, kind);
+  harness.rc.send(rid, pasid_valid, pasid, va, len, write, kind);
 endtask
 
 task automatic read_page(bit [15:0] rid, bit pasid_valid, bit [19:0] pasid, bit [63:0] va);
-  rc.send(rid, pasid_valid, pasid, va, 8, 1'b0, `SK_KIND_UNTRANSLATED);
+  harness.rc.send(rid, pasid_valid, pasid, va, 8, 1'b0, `SK_KIND_UNTRANSLATED);
 endtask
 
 // the serial number that the next request accepted will get
 function automatic int next_serial();
-  return records.size() + rc.pending.size();
+  return records.size() + harness.rc.pending.size();
 endfunction
 
 task automatic wait_accepted(int serial, int limit = 100000);

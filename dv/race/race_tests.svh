@@ -173,7 +173,7 @@ task automatic test_completion_wait_release_order();
   int first;
   int stores;
   start_block(16);
-  rc.check_enable = 0;
+  harness.rc.check_enable = 0;
   root = alloc_frame();
   for (int n = 0; n < 8; n++) begin
     pages.push_back(64'h12_0000_0000 + 64'(n) * 64'h1000);
@@ -258,7 +258,7 @@ task automatic test_invalidate_during_walk();
   int new_count;
   int offsets;
   start_block(16);
-  rc.check_enable = 0;
+  harness.rc.check_enable = 0;
   root = alloc_frame();
   map4k(root, 4, 64'h1_0000_0000, random_pa());
   write_dte(1, stage2_dte(3, root, 4));
@@ -730,9 +730,9 @@ task automatic test_throughput_shared_iova();
     send(n % 64, 0, 0, va + 64'($urandom % 64) * 64, 64, $urandom % 2, `SK_KIND_UNTRANSLATED);
   wait_cycles(1500);
   start = cycle;
-  counted = rc.responses;
+  counted = harness.rc.responses;
   wait_cycles(10000);
-  rate = real'(rc.responses - counted) / 10000.0;
+  rate = real'(harness.rc.responses - counted) / 10000.0;
   $display("FIGURE throughput_shared_iova %0.3f limit 0.95", rate);
   if (rate < 0.95) fail($sformatf("throughput %0.3f responses per cycle, below 0.95", rate));
   finish_test();
@@ -745,7 +745,7 @@ task automatic test_stage2_invalidate_pasid_context();
   target_t picked[$];
   int pasid;
   start_block(16);
-  rc.check_enable = 0;
+  harness.rc.check_enable = 0;
   build_nested(0, 8, 4);
   g = groups[0];
   write_dte(1, group_dte(0, 1, 1, 1));
@@ -910,7 +910,7 @@ endtask
 
 task automatic test_splinter_invalidate();
   start_block(16);
-  rc.check_enable = 0;
+  harness.rc.check_enable = 0;
   splinter_case(1, 9, 3, 64'h0, 52'h40_0000_0000, 64'h40_0000_0000);
   splinter_case(2, 10, 4, 64'h80_0000_0000, 52'h80_0000_0000, 64'h1_0000_0000);
   finish_test();
@@ -930,7 +930,7 @@ task automatic test_waiting_miss_invalidate();
   int fetches;
   int walkers_seen;
   start_block(64);
-  rc.check_enable = 0;
+  harness.rc.check_enable = 0;
   x_va = 64'h5_0000_0000;
   y_va = 64'h5_0040_0000;
   old_root = alloc_frame();
@@ -1036,7 +1036,7 @@ task automatic test_pasid_zero_without_pasid();
   bit [51:0] roots[2];
   bit [63:0] pages[$];
   start_block(16);
-  rc.check_enable = 0;
+  harness.rc.check_enable = 0;
 
   // stage 1 only, two PASIDs with different pages at the same addresses
   table_ptr = alloc_frame();
@@ -1129,7 +1129,7 @@ task automatic test_ats_write_before_completion();
   bit [51:0] root;
   bit [63:0] pages[$];
   start_block(16);
-  rc.check_enable = 0;
+  harness.rc.check_enable = 0;
   reg_write(`SK_REG_ATS_TIMEOUT, 20000);
   root = alloc_frame();
   for (int n = 0; n < 4; n++) begin
@@ -1153,7 +1153,7 @@ task automatic test_ats_write_before_completion();
     begin_change();
     write64(leaf_entry(root, 3, pages[round]), make_pte(1, 1, 1, 0, random_pa()));
     end_change();
-    atsi = rc.atsi_log.size();
+    atsi = harness.rc.atsi_log.size();
     begin
       bit [127:0] commands[$];
       commands.push_back(cmd_inv_pages(12, 1, 0, 0, 0, pages[round], 12));
@@ -1161,7 +1161,7 @@ task automatic test_ats_write_before_completion();
       cmd_then_wait(commands);
     end
     stores = waits.size();
-    while (rc.atsi_log.size() == atsi) @(posedge clk);
+    while (harness.rc.atsi_log.size() == atsi) @(posedge clk);
     presented = cycle;
 
     // the device writes through its old translation before it completes
@@ -1254,7 +1254,7 @@ endtask
 task automatic test_invalidate_random_race();
   bit [15:0] next_rid;
   start_block(64);
-  rc.check_enable = 0;
+  harness.rc.check_enable = 0;
   rid_group.delete();
   rid_list.delete();
   build_nested(0, 8, 2);
@@ -1332,7 +1332,7 @@ task automatic test_invalidate_pages_scope();
   bit [51:0] s1_roots[2];
   group_t g;
   start_block(16);
-  rc.check_enable = 0;
+  harness.rc.check_enable = 0;
 
   // stage 2 only: a 2 MiB page under a 4 KiB range, a 4 KiB page under 1 GiB
   root = alloc_frame();
@@ -1507,7 +1507,7 @@ task automatic test_invalidate_device_entry();
   bit [63:0] va;
   dte_t d;
   start_block(16);
-  rc.check_enable = 0;
+  harness.rc.check_enable = 0;
   va = 64'h3_0000_1000;
   for (int k = 0; k < 2; k++) begin
     roots[k] = alloc_frame();
@@ -1713,7 +1713,7 @@ task automatic test_containment_joined_walk();
   int ended;
   int walked;
   start_block(16);
-  rc.check_enable = 0;
+  harness.rc.check_enable = 0;
   reg_write(`SK_REG_CONTAIN_THRESH, 2);
   ended = 0;
   root = alloc_frame();
@@ -1850,7 +1850,7 @@ task automatic test_invalidate_during_fetch();
   bit [51:0] table_ptr;
   int serial;
   start_block(16);
-  rc.check_enable = 0;
+  harness.rc.check_enable = 0;
   for (int k = 0; k < 2; k++) begin
     s2_roots[k] = alloc_frame();
     s1_roots[k] = alloc_frame();
@@ -1901,7 +1901,7 @@ task automatic test_invalidate_during_nested_walk();
   int index;
   int old_count;
   start_block(16);
-  rc.check_enable = 0;
+  harness.rc.check_enable = 0;
   s2_root = alloc_frame();
   table_ptr = alloc_frame();
   root = guest_table(s2_root, 1, 1, 1);

@@ -775,7 +775,7 @@ task automatic test_walker_contention_random();
   bit [15:0] rids[$];
   int group;
   start_block(64);
-  rc.check_enable = 0;
+  harness.rc.check_enable = 0;
   contention_chains.delete();
   contention_chain_of.delete();
   contention_path.delete();

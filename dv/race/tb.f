@@ -9,6 +9,7 @@ dv/top/sk_tables_pkg.sv
 dv/top/sk_tb_pkg.sv
 dv/top/sk_tb_mem.sv
 dv/top/sk_tb_rc.sv
+dv/top/sk_harness.sv
 dv/top/sk_tb_apb.sv
 +incdir+dv/race
 dv/race/tb_race.sv

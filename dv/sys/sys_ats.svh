@@ -60,9 +60,9 @@ task automatic hold_release(int tag, longint due, int limit = 50000);
   waited = 0;
   found  = 1'b0;
   while (!found && waited < limit) begin
-    foreach (rc.releases[i])
-    if (rc.releases[i].tag == tag) begin
-      rc.releases[i].due = due;
+    foreach (harness.rc.releases[i])
+    if (harness.rc.releases[i].tag == tag) begin
+      harness.rc.releases[i].due = due;
       found = 1'b1;
     end
     if (!found) begin
@@ -74,7 +74,7 @@ task automatic hold_release(int tag, longint due, int limit = 50000);
 endtask
 
 function automatic void complete_ats(bit [15:0] rid, int itag, longint due);
-  rc.completions.push_back('{rid, itag, due});
+  harness.rc.completions.push_back('{rid, itag, due});
 endfunction
 
 // translated and ats requests from devices with and without ats
@@ -120,11 +120,11 @@ task automatic without_ats_case(bit [15:0] rid, int group_id, bit cached);
     cmd_one(cmd_inv_device(rid));
     wait_cmd_idle();
   end
-  rc.send(rid, 0, 0, pa, 64, 1, `SK_KIND_TRANSLATED);
-  rc.send(rid, pasid_valid, pasid, va, 32, 0, `SK_KIND_ATS);
-  rc.send(rid, 0, 0, pa + 64'h40, 64, 0, `SK_KIND_TRANSLATED);
-  rc.send(rid, pasid_valid, pasid, va, 32, 0, `SK_KIND_UNTRANSLATED);
-  rc.wait_responses();
+  harness.rc.send(rid, 0, 0, pa, 64, 1, `SK_KIND_TRANSLATED);
+  harness.rc.send(rid, pasid_valid, pasid, va, 32, 0, `SK_KIND_ATS);
+  harness.rc.send(rid, 0, 0, pa + 64'h40, 64, 0, `SK_KIND_TRANSLATED);
+  harness.rc.send(rid, pasid_valid, pasid, va, 32, 0, `SK_KIND_UNTRANSLATED);
+  harness.rc.wait_responses();
 endtask
 
 task automatic test_translated_without_ats();
@@ -153,12 +153,12 @@ task automatic test_translated_without_ats();
     int r;
     r = 1 + $urandom % 9;
     if (chance(50))
-      rc.send(r, 0, 0, {12'h000, random_pa()} & ~64'hfff, 64, $urandom % 2, `SK_KIND_TRANSLATED);
+      harness.rc.send(r, 0, 0, {12'h000, random_pa()} & ~64'hfff, 64, $urandom % 2, `SK_KIND_TRANSLATED);
     else if (rid_groups[r] >= 0) begin
       target_t t;
       t = targets[rid_groups[r]][$urandom%targets[rid_groups[r]].size()];
-      rc.send(r, t.pasid_valid, t.pasid, t.va & ~64'hfff, 64, $urandom % 2, `SK_KIND_ATS);
-    end else rc.send(r, 0, 0, {12'h000, random_pa()} & ~64'hfff, 64, 0, `SK_KIND_ATS);
+      harness.rc.send(r, t.pasid_valid, t.pasid, t.va & ~64'hfff, 64, $urandom % 2, `SK_KIND_ATS);
+    end else harness.rc.send(r, 0, 0, {12'h000, random_pa()} & ~64'hfff, 64, 0, `SK_KIND_ATS);
   end
   sys_finish();
 endtask
@@ -228,9 +228,9 @@ task automatic test_ats_answers();
     if (chance(85)) begin
       target_t t;
       t = targets[g][$urandom%targets[g].size()];
-      rc.send(r, t.pasid_valid, t.pasid, t.va, 8, $urandom % 2, chance(80
+      harness.rc.send(r, t.pasid_valid, t.pasid, t.va, 8, $urandom % 2, chance(80
               ) ? `SK_KIND_ATS : `SK_KIND_UNTRANSLATED);
-    end else rc.send(r, 0, 0, random_va(1 + $urandom % 4), 8, 0, `SK_KIND_ATS);
+    end else harness.rc.send(r, 0, 0, random_va(1 + $urandom % 4), 8, 0, `SK_KIND_ATS);
   end
   sys_finish();
 endtask
@@ -277,8 +277,8 @@ task automatic test_ats_write_before_completion();
            ));
 
     // the device's own translated write, then its completion
-    rc.send(2, 0, 0, pa | 64'h80, 64, 1, `SK_KIND_TRANSLATED);
-    if (round >= 2) rc.send(3, 0, 0, pa, 64, 0, `SK_KIND_TRANSLATED);
+    harness.rc.send(2, 0, 0, pa | 64'h80, 64, 1, `SK_KIND_TRANSLATED);
+    if (round >= 2) harness.rc.send(3, 0, 0, pa, 64, 0, `SK_KIND_TRANSLATED);
     wait_accept(tag);
     complete_ats(2, a.itag, cycle + 20 + 200 * round);
     late = cycle + 600 + 300 * round;
@@ -302,7 +302,7 @@ task automatic test_ats_write_before_completion();
     end
     reg_value(`SK_REG_CW_STATUS, count);
     if (count != cw_expected) fail($sformatf("CW_STATUS %0d, expected %0d", count, cw_expected));
-    rc.wait_idle();
+    harness.rc.wait_idle();
   end
   sys_finish();
 endtask
@@ -318,7 +318,7 @@ task automatic test_completion_wait_release_order();
   t = targets[0][0];
   for (int k = 0; k < targets[0].size(); k++)
     single(1, 0, 0, targets[0][k].va, 8, 0, `SK_KIND_UNTRANSLATED);
-  rc.wait_idle();
+  harness.rc.wait_idle();
 
   for (int round = 0; round < 4; round++) begin
     int tag;
@@ -330,8 +330,8 @@ task automatic test_completion_wait_release_order();
     // response held by m_rsp_ready, then the completion wait
     rsp_stall_percent = 100;
     wait_cycles(2);
-    if (round == 3) rc.send(1, 0, 0, {12'h000, random_pa()} & ~64'hfff, 64, 1, `SK_KIND_TRANSLATED);
-    else rc.send(1, 0, 0, targets[0][round].va, 64, round != 1, `SK_KIND_UNTRANSLATED);
+    if (round == 3) harness.rc.send(1, 0, 0, {12'h000, random_pa()} & ~64'hfff, 64, 1, `SK_KIND_TRANSLATED);
+    else harness.rc.send(1, 0, 0, targets[0][round].va, 64, round != 1, `SK_KIND_UNTRANSLATED);
     wait_accept(tag);
     wait_cycles(30);
     cmd_one(cmd_completion_wait(
@@ -361,18 +361,18 @@ task automatic test_completion_wait_release_order();
                tag
            ) ? release_cycle[tag] : -1
            ));
-    rc.wait_idle();
+    harness.rc.wait_idle();
   end
 
   // releases of tags that are not outstanding are dropped
   for (int n = 0; n < 4; n++) begin
-    rc.releases.push_back('{n * 37 + 5, cycle});
+    harness.rc.releases.push_back('{n * 37 + 5, cycle});
     wait_cycles(4);
   end
   cmd_one(cmd_completion_wait(1'b1, 1'b0, 32'h600d, FLAG_BASE + 52'h80));
   wait_completions();
   for (int k = 0; k < targets[0].size(); k++)
-    rc.send(1, 0, 0, targets[0][k].va, 8, k % 2, `SK_KIND_UNTRANSLATED);
+    harness.rc.send(1, 0, 0, targets[0][k].va, 8, k % 2, `SK_KIND_UNTRANSLATED);
   sys_finish();
 endtask
 

@@ -25,17 +25,17 @@ endtask
 task automatic unexpected_send(bit write, int id, bit [1:0] resp);
   int sent;
   int waited;
-  sent = memory.strays_sent;
-  memory.send_stray(write, id, resp);
+  sent = harness.memory.strays_sent;
+  harness.memory.send_stray(write, id, resp);
   waited = 0;
-  while (memory.strays_sent == sent && waited < 20000) begin
+  while (harness.memory.strays_sent == sent && waited < 20000) begin
     @(posedge clk);
     waited++;
   end
-  if (memory.strays_sent == sent)
+  if (harness.memory.strays_sent == sent)
     fail($sformatf("%s on ID %0d not sent within 20000 cycles", write ? "write response" :
                    "read beat", id));
-  unexpected_busy = rc.outstanding > 0;
+  unexpected_busy = harness.rc.outstanding > 0;
   wait_cycles(20);
 endtask
 
@@ -66,11 +66,11 @@ task automatic unexpected_traffic(int requests);
     t = targets[0][unexpected_page % targets[0].size()];
     unexpected_page++;
     write = n % 3 == 0 && unexpected_writable(t.va);
-    rc.send(write ? 1 : 1 + n % 2, 1'b0, 20'h0, t.va, 8, write, chance(20) ? `SK_KIND_ATS :
+    harness.rc.send(write ? 1 : 1 + n % 2, 1'b0, 20'h0, t.va, 8, write, chance(20) ? `SK_KIND_ATS :
             `SK_KIND_UNTRANSLATED);
   end
-  rc.send(3, 1'b0, 20'h0, 64'h1000, 8, 1'b0, `SK_KIND_UNTRANSLATED);
-  rc.wait_idle();
+  harness.rc.send(3, 1'b0, 20'h0, 64'h1000, 8, 1'b0, `SK_KIND_UNTRANSLATED);
+  harness.rc.wait_idle();
   fence(32'h0b00 + unexpected_page, FLAG_BASE + 52'h104);
 endtask
 
@@ -142,7 +142,7 @@ task automatic test_axi_unexpected_response();
   begin
     int sent;
     int busy;
-    sent = rc.issued;
+    sent = harness.rc.issued;
     busy = 0;
     for (int k = 0; k < 9; k++) begin
       for (int n = 0; n < 60; n++) begin
@@ -150,10 +150,10 @@ task automatic test_axi_unexpected_response();
         bit write;
         t = targets[0][$urandom%targets[0].size()];
         write = chance(50) && unexpected_writable(t.va);
-        rc.send(write ? 1 : 1 + $urandom % 2, 1'b0, 20'h0, t.va + 64'(($urandom % 64) * 8), 8,
+        harness.rc.send(write ? 1 : 1 + $urandom % 2, 1'b0, 20'h0, t.va + 64'(($urandom % 64) * 8), 8,
                 write, chance(25) ? `SK_KIND_ATS : `SK_KIND_UNTRANSLATED);
       end
-      rc.send(3, 1'b0, 20'h0, 64'h2000, 8, 1'b1, `SK_KIND_UNTRANSLATED);
+      harness.rc.send(3, 1'b0, 20'h0, 64'h2000, 8, 1'b1, `SK_KIND_UNTRANSLATED);
       wait_cycles(20 + $urandom % 60);
       case (k % 3)
         0: unexpected_send(1'b0, 12, 2'(k % 2 ? 0 : 2));
@@ -165,9 +165,9 @@ task automatic test_axi_unexpected_response();
       reg_write(`SK_REG_STATUS, 32'(1 << `SK_STATUS_AXI_UNEXPECTED));
       unexpected_status(1'b0, $sformatf("stray %0d under traffic, after writing 1", k));
     end
-    rc.wait_idle();
+    harness.rc.wait_idle();
     $display("FIGURE axi_unexpected_response %0d requests, %0d of 9 strays amid requests",
-             rc.issued - sent, busy);
+             harness.rc.issued - sent, busy);
     if (busy < 6) fail($sformatf("only %0d of 9 strays came with requests in flight", busy));
   end
   fence(32'h0c00, FLAG_BASE + 52'h108);

@@ -5,7 +5,7 @@ task automatic set_watchdog(int cycles);
 endtask
 
 task automatic sys_start(int dt_entries, int cmd_log = 8, int evt_log = 8);
-  rc.check_enable = 1'b0;
+  harness.rc.check_enable = 1'b0;
   start_block(dt_entries, cmd_log, evt_log);
 endtask
 
@@ -110,18 +110,18 @@ endtask
 
 task automatic sys_finish();
   bit [31:0] dropped;
-  rc.wait_idle();
+  harness.rc.wait_idle();
   settle_events();
   reg_read(`SK_REG_DROP_COUNT, dropped);
   sys_check_events(dropped);
-  $display("requests %0d, responses %0d, aborts %0d", requests_seen, responses_seen, rc.aborts);
+  $display("requests %0d, responses %0d, aborts %0d", requests_seen, responses_seen, harness.rc.aborts);
 endtask
 
 // one request on its own, waiting for its response
 task automatic single(bit [15:0] rid, bit pasid_valid, bit [19:0] pasid, bit [63:0] va, int len,
                       bit write, int kind);
-  rc.send(rid, pasid_valid, pasid, va, len, write, kind);
-  rc.wait_responses();
+  harness.rc.send(rid, pasid_valid, pasid, va, len, write, kind);
+  harness.rc.wait_responses();
 endtask
 
 function automatic dte_t plain_dte(int mode, bit r, bit w, bit ats, bit [15:0] domain);

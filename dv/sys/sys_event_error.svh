@@ -164,10 +164,10 @@ task automatic test_event_write_error();
   expected.delete();
   mark = cycle;
   for (int k = 0; k < 3; k++) begin
-    rc.send(14, 0, 0, page + 64'(k) * 64'h1000, 8, 0, `SK_KIND_UNTRANSLATED);
+    harness.rc.send(14, 0, 0, page + 64'(k) * 64'h1000, 8, 0, `SK_KIND_UNTRANSLATED);
     expected.push_back(merge_record(PF, `SK_PF_BLOCKED, 14, 0, 0, 0, 1, page + 64'(k) * 64'h1000));
   end
-  rc.wait_responses();
+  harness.rc.wait_responses();
   wait_status(1 << `SK_STATUS_EVT_ERROR, 1 << `SK_STATUS_EVT_ERROR,
               "EVT_ERROR on the second record");
   wait_cycles(700);

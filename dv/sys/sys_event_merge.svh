@@ -145,8 +145,8 @@ task automatic test_event_merge();
   blocked_fault(10, p1 + 64'h40, 0);
   wait_status(1 << `SK_STATUS_EVT_ERROR, 1 << `SK_STATUS_EVT_ERROR, "failed record write");
   for (int n = 0; n < 299; n++)
-    rc.send(10, 0, 0, p1 + 64'(($urandom % 512) * 8), 8, $urandom % 2, `SK_KIND_UNTRANSLATED);
-  rc.wait_responses();
+    harness.rc.send(10, 0, 0, p1 + 64'(($urandom % 512) * 8), 8, $urandom % 2, `SK_KIND_UNTRANSLATED);
+  harness.rc.wait_responses();
   expected.push_back(merge_record(PF, `SK_PF_BLOCKED, 10, 0, 0, 0, 255, p1 + 64'h40));
 
   // only the youngest record takes a repeat
@@ -221,12 +221,12 @@ task automatic test_event_merge();
   mem_latency_max = 200;
   occurrence_mark = sys_events.size();
   expected.delete();
-  rc.send(10, 0, 0, p1 + 64'h18, 8, 0, `SK_KIND_UNTRANSLATED);
-  rc.send(10, 0, 0, p2 + 64'h28, 8, 0, `SK_KIND_UNTRANSLATED);
-  rc.wait_responses();
+  harness.rc.send(10, 0, 0, p1 + 64'h18, 8, 0, `SK_KIND_UNTRANSLATED);
+  harness.rc.send(10, 0, 0, p2 + 64'h28, 8, 0, `SK_KIND_UNTRANSLATED);
+  harness.rc.wait_responses();
   for (int n = 0; n < 300; n++)
-    rc.send(10, 0, 0, p2 + 64'(($urandom % 512) * 8), 8, 0, `SK_KIND_UNTRANSLATED);
-  rc.wait_responses();
+    harness.rc.send(10, 0, 0, p2 + 64'(($urandom % 512) * 8), 8, 0, `SK_KIND_UNTRANSLATED);
+  harness.rc.wait_responses();
   wait_cycles(400);
   expect_reg(`SK_REG_EVT_TAIL, 32'hffff_ffff, 32'h10, "tail of the full ring");
   expect_drops(0, "repeats of a record waiting for room");
@@ -264,12 +264,12 @@ task automatic test_event_merge();
     write = $urandom % 2;
     offset = 64'(($urandom % 256) * 16);
     case ($urandom % 4)
-      0: repeat (length) rc.send(10, 0, 0, p1 + offset, 8, write, `SK_KIND_UNTRANSLATED);
-      1: repeat (length) rc.send(10, 0, 0, p2 + offset, 8, write, `SK_KIND_UNTRANSLATED);
-      2: repeat (length) rc.send(14, 0, 0, p1 + offset, 8, write, `SK_KIND_RSVD);
-      default: repeat (length) rc.send(13, 1, 3, p1 + offset, 8, write, `SK_KIND_RSVD);
+      0: repeat (length) harness.rc.send(10, 0, 0, p1 + offset, 8, write, `SK_KIND_UNTRANSLATED);
+      1: repeat (length) harness.rc.send(10, 0, 0, p2 + offset, 8, write, `SK_KIND_UNTRANSLATED);
+      2: repeat (length) harness.rc.send(14, 0, 0, p1 + offset, 8, write, `SK_KIND_RSVD);
+      default: repeat (length) harness.rc.send(13, 1, 3, p1 + offset, 8, write, `SK_KIND_RSVD);
     endcase
-    rc.wait_responses();
+    harness.rc.wait_responses();
     wait_cycles(urange(0, 300));
     drain_events();
   end

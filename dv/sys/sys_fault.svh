@@ -64,16 +64,16 @@ task automatic test_fault_containment();
   bursts = 0;
   do begin
     for (int n = 0; n < 48; n++) begin
-      rc.send(10, 0, 0, fault_base + 64'(bursts * 64 + n) * 64'h20_0000, 8, n % 2,
+      harness.rc.send(10, 0, 0, fault_base + 64'(bursts * 64 + n) * 64'h20_0000, 8, n % 2,
               `SK_KIND_UNTRANSLATED);
       if (n % 6 == 0) begin
         target_t t;
         t = targets[0][1+$urandom%(targets[0].size()-1)];
-        rc.send(10, 0, 0, t.va, 8, 0, `SK_KIND_UNTRANSLATED);
-        rc.send(11, 0, 0, t.va, 8, $urandom % 2, `SK_KIND_UNTRANSLATED);
+        harness.rc.send(10, 0, 0, t.va, 8, 0, `SK_KIND_UNTRANSLATED);
+        harness.rc.send(11, 0, 0, t.va, 8, $urandom % 2, `SK_KIND_UNTRANSLATED);
       end
     end
-    rc.wait_responses();
+    harness.rc.wait_responses();
     reg_value(`SK_REG_CONTAIN_LAST, value);
     bursts++;
   end while (value != contain_last_of(
@@ -99,8 +99,8 @@ task automatic test_fault_containment();
   expect_reasons(10, mark, `SK_PF_CONTAINED, "contained requester");
 
   // containment survives device-cache replacement
-  for (int r = 20; r < 100; r++) rc.send(r, 0, 0, 64'h1000 * r, 8, 0, `SK_KIND_UNTRANSLATED);
-  rc.wait_responses();
+  for (int r = 20; r < 100; r++) harness.rc.send(r, 0, 0, 64'h1000 * r, 8, 0, `SK_KIND_UNTRANSLATED);
+  harness.rc.wait_responses();
   mark  = ring_events.size();
   reads = table_reads;
   single(10, 0, 0, fault_base + 64'h8_0000_0000, 8, 0, `SK_KIND_UNTRANSLATED);
@@ -125,9 +125,9 @@ task automatic test_fault_containment();
   reg_write(`SK_REG_CONTAIN_THRESH, 0);
   for (int burst = 0; burst < 4; burst++) begin
     for (int n = 0; n < 48; n++)
-    rc.send(13, 0, 0, fault_base + 64'(burst * 64 + n) * 64'h20_0000 + 64'h1000, 8, 0,
+    harness.rc.send(13, 0, 0, fault_base + 64'(burst * 64 + n) * 64'h20_0000 + 64'h1000, 8, 0,
             `SK_KIND_UNTRANSLATED);
-    rc.wait_responses();
+    harness.rc.wait_responses();
   end
   expect_reg(`SK_REG_CONTAIN_LAST, 32'hffff_ffff, contain_last_of(10), "CONTAIN_LAST, threshold 0");
   sys_finish();
@@ -245,12 +245,12 @@ task automatic isolation_run(int requesters, bit with_fault, int window, int lea
     int slot;
     slot = n % (requesters + with_fault);
     if (slot == requesters) begin
-      rc.send(requesters, fault_pasid_valid, fault_pasid,
+      harness.rc.send(requesters, fault_pasid_valid, fault_pasid,
               fault_pages[fault_index%fault_pages.size()] | 64'h100, 64, fault_index % 2,
               `SK_KIND_UNTRANSLATED);
       fault_index++;
     end else
-      rc.send(slot, 0, 0, hit_pages[$urandom%hit_pages.size()] + 64'($urandom % 64) * 64, 64,
+      harness.rc.send(slot, 0, 0, hit_pages[$urandom%hit_pages.size()] + 64'($urandom % 64) * 64, 64,
               $urandom % 2, `SK_KIND_UNTRANSLATED);
   end
 
@@ -277,8 +277,8 @@ task automatic isolation_run(int requesters, bit with_fault, int window, int lea
   for (int r = 0; r < requesters; r++) hits += responses_by_rid.exists(r) ? responses_by_rid[r] : 0;
   hits_second_half = hits - half;
   hits = hits - at_start;
-  rc.keep_presented();
-  rc.wait_idle(400000);
+  harness.rc.keep_presented();
+  harness.rc.wait_idle(400000);
 endtask
 
 task automatic test_fault_isolation(int variant);
@@ -320,8 +320,8 @@ task automatic test_fault_isolation(int variant);
 
   // warm caches
   for (int r = 0; r < 64; r++)
-    foreach (hit_pages[k]) rc.send(r, 0, 0, hit_pages[k], 64, 0, `SK_KIND_UNTRANSLATED);
-  rc.wait_idle();
+    foreach (hit_pages[k]) harness.rc.send(r, 0, 0, hit_pages[k], 64, 0, `SK_KIND_UNTRANSLATED);
+  harness.rc.wait_idle();
 
   isolation_run(64, 1'b0, window, lead, base_hits, base_half, unused);
   isolation_run(64, 1'b1, window, lead, fault_hits, fault_half, contained_at);

@@ -132,7 +132,7 @@ always @(posedge clk) begin
       end
     end
     // a response sent on purpose for nothing outstanding matches no write
-    if (bvalid && bready && !memory.stray_write) begin
+    if (bvalid && bready && !harness.memory.stray_write) begin
       bit found;
       found = 1'b0;
       foreach (axi_writes[i]) begin
@@ -212,10 +212,10 @@ always @(posedge clk) begin
   if (rst_n && arvalid && arready && sys_read_checks) begin
     bit [47:0] line;
     line = araddr[51:4];
-    if (arid < 8 && !rc.expected_table.exists(line))
+    if (arid < 8 && !harness.rc.expected_table.exists(line))
       fail($sformatf("walker %0d read %h, which no outstanding request's walk reads", arid, araddr
            ));
-    else if (arid >= 8 && arid < 12 && !rc.expected_context.exists(line))
+    else if (arid >= 8 && arid < 12 && !harness.rc.expected_context.exists(line))
       fail($sformatf("context read %h, which no outstanding request needs", araddr));
   end
 end
@@ -238,10 +238,10 @@ function automatic void check_sys_response(int tag);
   int kind;
   bit [63:0] va;
 
-  rid = rc.slot[tag].rid;
-  kind = rc.slot[tag].kind;
-  va = rc.slot[tag].va;
-  p = rc.slot[tag].pred;
+  rid = harness.rc.slot[tag].rid;
+  kind = harness.rc.slot[tag].kind;
+  va = harness.rc.slot[tag].va;
+  p = harness.rc.slot[tag].pred;
   if (override_valid.exists(tag)) if (override_valid[tag]) p = override_pred[tag];
   if (!responses_by_rid.exists(rid)) responses_by_rid[rid] = 0;
   responses_by_rid[rid]++;
@@ -249,11 +249,11 @@ function automatic void check_sys_response(int tag);
       "tag %0d rid %h pasid %0d/%h va %h len %0d write %0d kind %0d",
       tag,
       rid,
-      rc.slot[tag].pasid_valid,
-      rc.slot[tag].pasid,
+      harness.rc.slot[tag].pasid_valid,
+      harness.rc.slot[tag].pasid,
       va,
-      rc.slot[tag].len,
-      rc.slot[tag].write,
+      harness.rc.slot[tag].len,
+      harness.rc.slot[tag].write,
       kind
   );
   size_ok = (m_rsp_size == p.size && m_rsp_addr == p.addr) ||
@@ -269,9 +269,9 @@ function automatic void check_sys_response(int tag);
   if (containable.exists(rid)) was_containable[rid] = 1'b1;
   e = '{default: 0};
   e.rid = rid;
-  e.pasid = rc.slot[tag].pasid_valid ? rc.slot[tag].pasid : 20'h0;
-  e.pasid_valid = rc.slot[tag].pasid_valid;
-  e.write = rc.slot[tag].write;
+  e.pasid = harness.rc.slot[tag].pasid_valid ? harness.rc.slot[tag].pasid : 20'h0;
+  e.pasid_valid = harness.rc.slot[tag].pasid_valid;
+  e.write = harness.rc.slot[tag].write;
   e.count = 1;
   e.addr = va;
 
@@ -317,7 +317,7 @@ endfunction
 
 // every accepted request got one response
 task automatic check_counts();
-  if (rc.outstanding != 0) fail($sformatf("%0d requests still outstanding", rc.outstanding));
+  if (harness.rc.outstanding != 0) fail($sformatf("%0d requests still outstanding", harness.rc.outstanding));
   if (requests_seen != responses_seen + lost_by_reset)
     fail($sformatf(
          "%0d requests accepted, %0d responses, %0d lost to resets",

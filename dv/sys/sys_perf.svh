@@ -13,23 +13,23 @@ task automatic hit_window(int requesters, int window, int lead, output real rate
   for (int n = 0; n < total; n++) begin
     int r;
     r = n % requesters;
-    rc.send(r, 0, 0, hit_pages[(n/requesters+r)%hit_pages.size()] + 64'($urandom % 64) * 64, 64,
+    harness.rc.send(r, 0, 0, hit_pages[(n/requesters+r)%hit_pages.size()] + 64'($urandom % 64) * 64, 64,
             $urandom % 2, `SK_KIND_UNTRANSLATED);
   end
   wait_cycles(lead);
   start = cycle;
   counted = responses_seen;
   entries = device_entry_reads;
-  latency_sum = rc.latency_sum;
-  latency_count = rc.latency_count;
+  latency_sum = harness.rc.latency_sum;
+  latency_count = harness.rc.latency_count;
   wait_cycles(window);
   rate = real'(responses_seen - counted) / real'(window);
   context_reads = device_entry_reads - entries;
-  latency = real'(rc.latency_sum - latency_sum) /
-      real'(rc.latency_count - latency_count + (rc.latency_count == latency_count));
-  if (rc.pending.size() == 0) fail("request queue ran dry inside the measurement window");
-  rc.keep_presented();
-  rc.wait_idle();
+  latency = real'(harness.rc.latency_sum - latency_sum) /
+      real'(harness.rc.latency_count - latency_count + (harness.rc.latency_count == latency_count));
+  if (harness.rc.pending.size() == 0) fail("request queue ran dry inside the measurement window");
+  harness.rc.keep_presented();
+  harness.rc.wait_idle();
 endtask
 
 task automatic test_throughput_all_hit();
@@ -44,8 +44,8 @@ task automatic test_throughput_all_hit();
   build_hit_domains(65, 0);
 
   for (int r = 0; r < 65; r++)
-    foreach (hit_pages[k]) rc.send(r, 0, 0, hit_pages[k], 64, 0, `SK_KIND_UNTRANSLATED);
-  rc.wait_idle();
+    foreach (hit_pages[k]) harness.rc.send(r, 0, 0, hit_pages[k], 64, 0, `SK_KIND_UNTRANSLATED);
+  harness.rc.wait_idle();
 
   hit_window(64, window, 1000, rate, misses, latency);
   $display("FIGURE throughput_all_hit_64 %0.3f limit 0.95 window %0d cycles", rate, window);
@@ -84,8 +84,8 @@ task automatic shared_iova_run(int pages, string name);
   end
   for (int pass = 0; pass < 2; pass++) begin
     for (int r = 0; r < 64; r++)
-    foreach (hit_pages[k]) rc.send(r, 0, 0, hit_pages[k], 64, pass, `SK_KIND_UNTRANSLATED);
-    rc.wait_idle();
+    foreach (hit_pages[k]) harness.rc.send(r, 0, 0, hit_pages[k], 64, pass, `SK_KIND_UNTRANSLATED);
+    harness.rc.wait_idle();
   end
 
   reads = table_reads;

@@ -74,7 +74,7 @@ task automatic test_register_access();
   bit [31:0] shadow[int];
   bit error;
   int dropped_total;
-  rc.check_enable = 1'b0;
+  harness.rc.check_enable = 1'b0;
   apply_reset();
   build_register_map();
 
@@ -221,17 +221,17 @@ task automatic test_register_access();
   // overflow: paced events fill the ring's 15 records and leave one queued, then
   // every event of a burst finds the ring full and is dropped
   for (int n = 0; n < 15; n++) begin
-    rc.send(20 + n % 3, 0, 0, 64'h10_0000 + 64'(n) * 64'h1000, 8, 0, `SK_KIND_UNTRANSLATED);
+    harness.rc.send(20 + n % 3, 0, 0, 64'h10_0000 + 64'(n) * 64'h1000, 8, 0, `SK_KIND_UNTRANSLATED);
     if (n % 5 == 4) begin
-      rc.wait_responses();
+      harness.rc.wait_responses();
       wait_cycles(2000);
     end
   end
   expect_reg(`SK_REG_EVT_TAIL, 32'hffff_ffff, 32'hf0, "EVT_TAIL of a full ring");
   expect_reg(`SK_REG_STATUS, 32'h2, 32'h0, "STATUS.EVT_OVERFLOW with one record queued");
   for (int n = 15; n < 35; n++)
-    rc.send(20 + n % 3, 0, 0, 64'h10_0000 + 64'(n) * 64'h1000, 8, 0, `SK_KIND_UNTRANSLATED);
-  rc.wait_responses();
+    harness.rc.send(20 + n % 3, 0, 0, 64'h10_0000 + 64'(n) * 64'h1000, 8, 0, `SK_KIND_UNTRANSLATED);
+  harness.rc.wait_responses();
   wait_cycles(500);
   expect_reg(`SK_REG_EVT_TAIL, 32'hffff_ffff, 32'hf0, "EVT_TAIL of a full ring");
   expect_reg(`SK_REG_STATUS, 32'h2, 32'h2, "STATUS.EVT_OVERFLOW");
@@ -307,7 +307,7 @@ task automatic test_register_access();
   set_ctrl((1 << `SK_CTRL_TE) | (1 << `SK_CTRL_CMD_EN) | (1 << `SK_CTRL_EVT_EN));
   wait_cycles(4);
 
-  rc.wait_idle();
+  harness.rc.wait_idle();
   settle_events();
   reg_value(`SK_REG_DROP_COUNT, data);
   sys_check_events(dropped_total + data);
@@ -491,8 +491,8 @@ task automatic test_cwait_interrupt_ring_full();
   set_ctrl(1 << `SK_CTRL_TE | 1 << `SK_CTRL_CMD_EN | 1 << `SK_CTRL_EVT_EN);
   reg_write(`SK_REG_IRQ_ENABLE, 32'h4);
 
-  for (int n = 0; n < 30; n++) rc.send(25, 0, 0, 64'h1_0000 * n, 8, 0, `SK_KIND_UNTRANSLATED);
-  rc.wait_responses();
+  for (int n = 0; n < 30; n++) harness.rc.send(25, 0, 0, 64'h1_0000 * n, 8, 0, `SK_KIND_UNTRANSLATED);
+  harness.rc.wait_responses();
   wait_cycles(500);
   expect_reg(`SK_REG_STATUS, 32'h2, 32'h2, "overflow with a full ring");
   expect_reg(`SK_REG_EVT_TAIL, 32'hffff_ffff, 32'h0, "tail of the full ring");
@@ -508,7 +508,7 @@ task automatic test_cwait_interrupt_ring_full();
   // MSI, with more events dropped meanwhile
   set_ctrl(ctrl_value | 1 << `SK_CTRL_MSI_EN);
   mark = cycle;
-  for (int n = 30; n < 40; n++) rc.send(25, 0, 0, 64'h1_0000 * n, 8, 1, `SK_KIND_UNTRANSLATED);
+  for (int n = 30; n < 40; n++) harness.rc.send(25, 0, 0, 64'h1_0000 * n, 8, 1, `SK_KIND_UNTRANSLATED);
   cmd_one(cmd_completion_wait(1, 1, 32'h99, FLAG_BASE));
   wait_completions();
   wait_cycles(400);
@@ -519,7 +519,7 @@ task automatic test_cwait_interrupt_ring_full();
 
   // room again: the queued records are written
   set_ctrl(ctrl_value & ~(1 << `SK_CTRL_MSI_EN));
-  rc.wait_idle();
+  harness.rc.wait_idle();
   reg_write(`SK_REG_EVT_HEAD, 32'h0);
   evt_head = 0;
   settle_events();

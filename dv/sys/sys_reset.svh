@@ -13,9 +13,9 @@ task automatic reset_traffic(int count);
     g = reset_rid_group[r];
     t = targets[g][$urandom%targets[g].size()];
     kind = chance(70) ? `SK_KIND_UNTRANSLATED : (chance(50) ? `SK_KIND_ATS : `SK_KIND_TRANSLATED);
-    if (kind == `SK_KIND_TRANSLATED) rc.send(r, 0, 0, {12'h0, random_pa()} & ~64'hfff, 64, 1, kind);
-    else if (chance(10)) rc.send(r, 0, 0, random_va(4), 8, $urandom % 2, kind);
-    else rc.send(r, t.pasid_valid, t.pasid, t.va, 16, $urandom % 2, kind);
+    if (kind == `SK_KIND_TRANSLATED) harness.rc.send(r, 0, 0, {12'h0, random_pa()} & ~64'hfff, 64, 1, kind);
+    else if (chance(10)) harness.rc.send(r, 0, 0, random_va(4), 8, $urandom % 2, kind);
+    else harness.rc.send(r, t.pasid_valid, t.pasid, t.va, 16, $urandom % 2, kind);
   end
 endtask
 
@@ -90,8 +90,8 @@ task automatic test_reset_mid_traffic();
     if (round == 0) rsp_stall_percent = 100;
     if (round == 2) mem_stall_percent = 60;
     wait_cycles(20 + $urandom % 200);
-    rc.keep_presented();
-    old_tag  = rc.releases.size() > 0 ? rc.releases[0].tag : 17;
+    harness.rc.keep_presented();
+    old_tag  = harness.rc.releases.size() > 0 ? harness.rc.releases[0].tag : 17;
     old_itag = atsi_seen.size() > 0 ? atsi_seen[$].itag : 3;
 
     // an apb access abandoned by the reset
@@ -137,7 +137,7 @@ task automatic test_reset_mid_traffic();
     released = cycle;
     while (!s_req_ready && cycle - released < 1100) @(posedge clk);
     if (!s_req_ready) fail("s_req_ready still low 1,100 cycles after reset");
-    rc.wait_responses();
+    harness.rc.wait_responses();
     wait_cycles(50);
     reg_value(`SK_REG_CTRL, data);
     if (data != 0) fail($sformatf("CTRL after reset reads %h", data));
@@ -156,7 +156,7 @@ task automatic test_reset_mid_traffic();
     restart_after_reset(32, 6, 10);
     reg_write(`SK_REG_CONTAIN_THRESH, 0);
     reg_write(`SK_REG_ATS_TIMEOUT, 400);
-    rc.expect_timeouts = 1'b0;
+    harness.rc.expect_timeouts = 1'b0;
   end
 
   // after the last reset: traffic, a late release and a completion wait over it

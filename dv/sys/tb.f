@@ -10,5 +10,6 @@ dv/top/sk_tables_pkg.sv
 dv/top/sk_tb_pkg.sv
 dv/top/sk_tb_mem.sv
 dv/top/sk_tb_rc.sv
+dv/top/sk_harness.sv
 dv/sys/sk_sys_apb.sv
 dv/sys/tb_sys.sv

@@ -47,8 +47,8 @@ task automatic entry_case(string what, bit [15:0] rid, bit pasid_valid, bit [19:
     fail($sformatf("%s: model gives abort %0d event %0d reason %02h, case %0d/%02h", what, p.abort,
                    p.event_type, p.reason, event_type, reason));
   end
-  rc.send(rid, pasid_valid, pasid, va, 8, write, kind);
-  rc.wait_responses();
+  harness.rc.send(rid, pasid_valid, pasid, va, 8, write, kind);
+  harness.rc.wait_responses();
   entry_cases++;
   wait_cycles(40);
 endtask
@@ -78,7 +78,7 @@ task automatic test_device_entry_checks();
   mem_latency_max = 80;
   start_block(1024, 8, 15);
   reg_write(`SK_REG_CONTAIN_THRESH, 0);
-  rc.serial_checks = 1;
+  harness.rc.serial_checks = 1;
   build_group(0, `SK_MODE_S2, 3);
   build_group(1, `SK_MODE_S1, 3, 4);
   build_group(2, `SK_MODE_NESTED, 3, 2);
@@ -344,13 +344,13 @@ task automatic test_device_entry_checks();
                `SK_EVT_INVALID_DEVICE_ENTRY, `SK_IDE_NOT_VALID);
   end
 
-  rc.wait_idle();
+  harness.rc.wait_idle();
   settle_events();
   reg_read(`SK_REG_DROP_COUNT, dropped);
   // every event must reach the ring for the per-event comparison
   if (dropped != 0)
     fail($sformatf("%0d events dropped, so the events cannot be compared", dropped));
   check_events(dropped);
-  $display("device entry checks: %0d cases, %0d requests, %0d aborts", entry_cases, rc.issued,
-           rc.aborts);
+  $display("device entry checks: %0d cases, %0d requests, %0d aborts", entry_cases, harness.rc.issued,
+           harness.rc.aborts);
 endtask

@@ -132,7 +132,7 @@ task automatic test_request_checks_cached_and_fetched();
   mem_latency_max = 80;
   start_block(512, 8, 15);
   reg_write(`SK_REG_CONTAIN_THRESH, 0);
-  rc.serial_checks = 1;
+  harness.rc.serial_checks = 1;
   build_group(0, `SK_MODE_S2, 2);
   build_group(1, `SK_MODE_S1, 2, 4);
   build_group(2, `SK_MODE_NESTED, 2, 2);
@@ -187,8 +187,8 @@ task automatic test_request_checks_cached_and_fetched();
       int pasid_reads;
       int walk_reads;
       mark = mem_log.size();
-      rc.send(rid, c.pasid_valid, c.pasid, va, c.len, c.write, c.kind);
-      rc.wait_responses();
+      harness.rc.send(rid, c.pasid_valid, c.pasid, va, c.len, c.write, c.kind);
+      harness.rc.wait_responses();
       wait_cycles(30);
       entry_reads = log_reads_since(mark, 8, 11, 2);
       pasid_reads = log_reads_since(mark, 8, 11, 1);
@@ -209,7 +209,7 @@ task automatic test_request_checks_cached_and_fetched();
            check_cases.size(), cached_hits);
   if (cached_hits == 0) fail("no failed check was ever made on a cached device entry");
 
-  rc.wait_idle();
+  harness.rc.wait_idle();
   settle_events();
   reg_read(`SK_REG_DROP_COUNT, dropped);
   if (dropped != 0)

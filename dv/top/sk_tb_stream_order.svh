@@ -31,7 +31,7 @@ task automatic so_monitor();
       so_open[s_req_tag] = so_count;
       so_accepted[so_count] = cycle;
       so_first_valid[so_count] = -1;
-      so_stream[so_count] = {s_req_rid, rc.posted(s_req_kind, s_req_write)};
+      so_stream[so_count] = {s_req_rid, harness.rc.posted(s_req_kind, s_req_write)};
       so_count++;
     end
   end
@@ -49,9 +49,9 @@ task automatic so_same_rid_burst();
     d = decode_dte({read_line(dt_base + {rid, 5'b0} + 16), read_line(dt_base + {rid, 5'b0})});
     if (!d.ats || targets[g].size() == 0) continue;
     t = targets[g][$urandom%targets[g].size()];
-    rc.send(rid, t.pasid_valid, t.pasid, t.va, 64, 0, `SK_KIND_UNTRANSLATED);
+    harness.rc.send(rid, t.pasid_valid, t.pasid, t.va, 64, 0, `SK_KIND_UNTRANSLATED);
     for (int k = 0; k < 3; k++)
-      rc.send(rid, 0, 0, {12'h0, random_pa()} & ~64'h3f, 64, 1, `SK_KIND_TRANSLATED);
+      harness.rc.send(rid, 0, 0, {12'h0, random_pa()} & ~64'h3f, 64, 1, `SK_KIND_TRANSLATED);
   end
 endtask
 
@@ -76,7 +76,7 @@ task automatic test_stream_order_random();
 
   for (int n = 0; n < 4000; n++) begin
     random_request();
-    while (rc.pending.size() > 48) wait_cycles(4);
+    while (harness.rc.pending.size() > 48) wait_cycles(4);
 
     // device entries and translations dropped on unchanged tables bring fetch misses and walks
     if (n % 500 == 499) begin
@@ -89,7 +89,7 @@ task automatic test_stream_order_random();
     if (n % 1000 == 999) so_same_rid_burst();
   end
   so_same_rid_burst();
-  rc.wait_idle();
+  harness.rc.wait_idle();
   wait_cycles(4);
   so_running = 0;
   wait_cycles(2);

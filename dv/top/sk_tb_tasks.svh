@@ -218,8 +218,8 @@ task automatic check_events(int dropped = 0);
   int seen_total;
   expected_total = 0;
   seen_total = 0;
-  foreach (rc.expected_events[i]) begin
-    expected[merge_key(rc.expected_events[i])]++;
+  foreach (harness.rc.expected_events[i]) begin
+    expected[merge_key(harness.rc.expected_events[i])]++;
     expected_total++;
   end
   foreach (ring_events[i]) begin
@@ -231,11 +231,11 @@ task automatic check_events(int dropped = 0);
       continue;
     end
     match = 1'b0;
-    foreach (rc.expected_events[j])
+    foreach (harness.rc.expected_events[j])
     if (merge_key(
-            rc.expected_events[j]
-        ) == key && rc.expected_events[j].reason == ring_events[i].reason && rc.expected_events[
-            j].write == ring_events[i].write && rc.expected_events[j].addr == ring_events[i].addr)
+            harness.rc.expected_events[j]
+        ) == key && harness.rc.expected_events[j].reason == ring_events[i].reason && harness.rc.expected_events[
+            j].write == ring_events[i].write && harness.rc.expected_events[j].addr == ring_events[i].addr)
       match = 1'b1;
     if (!match)
       fail($sformatf("event fields differ from every occurrence: %s", event_text(ring_events[i])));

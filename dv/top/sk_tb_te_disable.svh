@@ -36,14 +36,14 @@ task automatic te_monitor();
       te_answer_t a;
       int tag;
       tag = m_rsp_tag;
-      a.rid = rc.slot[tag].rid;
-      a.pasid_valid = rc.slot[tag].pasid_valid;
-      a.pasid = rc.slot[tag].pasid;
-      a.va = rc.slot[tag].va;
-      a.write = rc.slot[tag].write;
-      a.kind = rc.slot[tag].kind;
-      a.pred = rc.slot[tag].pred;
-      a.accepted = rc.slot[tag].issue_cycle;
+      a.rid = harness.rc.slot[tag].rid;
+      a.pasid_valid = harness.rc.slot[tag].pasid_valid;
+      a.pasid = harness.rc.slot[tag].pasid;
+      a.va = harness.rc.slot[tag].va;
+      a.write = harness.rc.slot[tag].write;
+      a.kind = harness.rc.slot[tag].kind;
+      a.pred = harness.rc.slot[tag].pred;
+      a.accepted = harness.rc.slot[tag].issue_cycle;
       a.answered = cycle;
       a.status = m_rsp_status;
       a.addr = m_rsp_addr;
@@ -89,12 +89,12 @@ task automatic te_request();
   endcase
   if (kind == `SK_KIND_TRANSLATED) va = {12'h0, random_pa()};
   va[11:0] = ($urandom % 64) * 64;
-  rc.send(rid, pasid_valid, pasid, va, 64, $urandom % 2, kind);
+  harness.rc.send(rid, pasid_valid, pasid, va, 64, $urandom % 2, kind);
 endtask
 
 task automatic te_traffic();
   while (te_traffic_on) begin
-    if (rc.pending.size() < 3) te_request();
+    if (harness.rc.pending.size() < 3) te_request();
     wait_cycles(urange(1, 12));
   end
 endtask
@@ -274,40 +274,40 @@ task automatic test_translation_disable();
   // idle block: warm a few pages, then every request aborts without an event
   for (int n = 0; n < 4; n++) warm.push_back(targets[0][n]);
   foreach (warm[n]) begin
-    rc.send(1, 0, 0, warm[n].va, 64, 0, `SK_KIND_UNTRANSLATED);
-    rc.wait_responses();
+    harness.rc.send(1, 0, 0, warm[n].va, 64, 0, `SK_KIND_UNTRANSLATED);
+    harness.rc.wait_responses();
   end
-  rc.send(5, 0, 0, 64'h7_0000, 64, 1, `SK_KIND_UNTRANSLATED);
-  rc.wait_idle();
+  harness.rc.send(5, 0, 0, 64'h7_0000, 64, 1, `SK_KIND_UNTRANSLATED);
+  harness.rc.wait_idle();
 
   set_ctrl(ctrl_value & ~(1 << `SK_CTRL_TE));
   wait_cycles(8);
   mark = mem_log.size();
   foreach (te_rids[i])
     for (int k = 0; k < 4; k++)
-      rc.send(te_rids[i], 0, 0, (k == 0) ? warm[0].va : random_va(3), 64, k % 2,
+      harness.rc.send(te_rids[i], 0, 0, (k == 0) ? warm[0].va : random_va(3), 64, k % 2,
               (k == 3) ? `SK_KIND_ATS : ((k == 2) ? `SK_KIND_TRANSLATED : `SK_KIND_UNTRANSLATED));
-  rc.wait_idle();
+  harness.rc.wait_idle();
   $display("memory reads while TE is 0 on an idle block: %0d", log_reads_since(mark, 0, 11));
 
   // caches are kept: the warm pages hit with no read at all
   set_ctrl(ctrl_value | (1 << `SK_CTRL_TE));
   wait_cycles(8);
   mark = mem_log.size();
-  foreach (warm[n]) rc.send(1, 0, 0, warm[n].va + 64'h40, 64, n % 2, `SK_KIND_UNTRANSLATED);
-  rc.send(5, 0, 0, 64'h7_0040, 64, 0, `SK_KIND_UNTRANSLATED);
-  rc.wait_idle();
+  foreach (warm[n]) harness.rc.send(1, 0, 0, warm[n].va + 64'h40, 64, n % 2, `SK_KIND_UNTRANSLATED);
+  harness.rc.send(5, 0, 0, 64'h7_0040, 64, 0, `SK_KIND_UNTRANSLATED);
+  harness.rc.wait_idle();
   if (log_reads_since(mark, 0, 11) != 0)
     fail($sformatf("%0d memory reads for pages cached before TE was cleared",
                    log_reads_since(mark, 0, 11)));
   settle_events();
   reg_read(`SK_REG_DROP_COUNT, dropped);
   check_events(dropped);
-  rc.expected_events.delete();
+  harness.rc.expected_events.delete();
   ring_events.delete();
 
   // under traffic, with stalls on the response port to keep answers in flight
-  rc.check_enable = 0;
+  harness.rc.check_enable = 0;
   rsp_stall_percent = 30;
   te_answers.delete();
   te_writes.delete();
@@ -332,7 +332,7 @@ task automatic test_translation_disable();
   end
   wait_cycles(800);
   te_traffic_on = 0;
-  rc.wait_idle();
+  harness.rc.wait_idle();
   wait_cycles(10);
   te_running = 0;
   wait_cycles(2);

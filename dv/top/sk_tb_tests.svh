@@ -187,9 +187,9 @@ task automatic test_smoke_pass_through();
     r = $urandom % 9;
     va = {$urandom, $urandom};
     va[63:52] = chance(90) ? 12'h0 : 12'($urandom);
-    rc.send(r == 8 ? 70 : r, 0, 0, va, 1 + $urandom % (4096 - va[11:0]), $urandom % 2,
+    harness.rc.send(r == 8 ? 70 : r, 0, 0, va, 1 + $urandom % (4096 - va[11:0]), $urandom % 2,
             $urandom % 2 ? `SK_KIND_UNTRANSLATED : `SK_KIND_ATS);
-    if (chance(20)) rc.wait_responses();
+    if (chance(20)) harness.rc.wait_responses();
   end
   finish_traffic();
 endtask
@@ -199,16 +199,16 @@ endtask
 task automatic test_smoke_s2_walk();
   dte_t d;
   start_block(16);
-  rc.serial_checks = 1;
+  harness.rc.serial_checks = 1;
   build_group(0, `SK_MODE_S2, 8);
   write_device(1, group_dte(0, 1, 1, 0));
   for (int i = 0; i < targets[0].size(); i++) begin
-    rc.send(1, 0, 0, targets[0][i].va & ~64'hf, 16, 0, `SK_KIND_UNTRANSLATED);
-    rc.wait_responses();
-    rc.send(1, 0, 0, targets[0][i].va & ~64'hf, 16, 1, `SK_KIND_UNTRANSLATED);
-    rc.wait_responses();
+    harness.rc.send(1, 0, 0, targets[0][i].va & ~64'hf, 16, 0, `SK_KIND_UNTRANSLATED);
+    harness.rc.wait_responses();
+    harness.rc.send(1, 0, 0, targets[0][i].va & ~64'hf, 16, 1, `SK_KIND_UNTRANSLATED);
+    harness.rc.wait_responses();
   end
-  rc.send(1, 0, 0, 64'h7f_0000_0000, 4, 0, `SK_KIND_UNTRANSLATED);
+  harness.rc.send(1, 0, 0, 64'h7f_0000_0000, 4, 0, `SK_KIND_UNTRANSLATED);
   finish_traffic();
 endtask
 
@@ -245,7 +245,7 @@ task automatic random_setup(int mode, int group_count, int rid_count, int pages,
     write_device(rid, group_dte(g, chance(95), chance(90), chance(70)));
     rid_group[rid] = g;
     rid_list.push_back(rid);
-    if (rc.debug)
+    if (harness.rc.debug)
       $display("rid %h group %0d mode %0d domain %0d", rid, g, groups[g].mode, groups[g].domain);
     rid += 1 + $urandom % 5;
   end
@@ -316,20 +316,20 @@ task automatic random_request();
   if (offset + len > 4096 && !chance(10)) len = 4096 - offset;
   if (chance(1)) len = 0;
   va[11:0] = offset;
-  rc.send(rid, pasid_valid, pasid, va, len, $urandom % 2, kind);
+  harness.rc.send(rid, pasid_valid, pasid, va, len, $urandom % 2, kind);
 endtask
 
 task automatic finish_traffic();
   bit [31:0] dropped;
-  rc.wait_idle();
+  harness.rc.wait_idle();
   settle_events();
   reg_read(`SK_REG_DROP_COUNT, dropped);
   check_events(dropped);
-  $display("requests %0d, aborts %0d, walk read checks %0d, dropped events %0d", rc.issued,
-           rc.aborts, rc.walk_checks, dropped);
-  if (rc.debug)
-    foreach (rc.outcomes[k])
-      $display("  outcome type %0d reason %02h: %0d", k[11:8], k[7:0], rc.outcomes[k]);
+  $display("requests %0d, aborts %0d, walk read checks %0d, dropped events %0d", harness.rc.issued,
+           harness.rc.aborts, harness.rc.walk_checks, dropped);
+  if (harness.rc.debug)
+    foreach (harness.rc.outcomes[k])
+      $display("  outcome type %0d reason %02h: %0d", k[11:8], k[7:0], harness.rc.outcomes[k]);
 endtask
 
 task automatic random_traffic(int mode, int requests, int burst = 64);
@@ -338,7 +338,7 @@ task automatic random_traffic(int mode, int requests, int burst = 64);
   random_setup(mode, 6, 24, 12, (mode == `SK_MODE_S2) ? 1 : 3, (mode == `SK_MODE_NESTED) ? 2 : 3);
   for (int n = 0; n < requests; n++) begin
     random_request();
-    if (n % burst == burst - 1) rc.wait_responses();
+    if (n % burst == burst - 1) harness.rc.wait_responses();
   end
   finish_traffic();
 endtask
@@ -386,31 +386,31 @@ task automatic test_hit_latency();
   direct = 0;
   for (int round = 0; round < 4; round++) begin
     // fill, then a micro-TLB hit
-    rc.send(2, 0, 0, pages[round] + 64'h40, 8, 0, `SK_KIND_UNTRANSLATED);
-    rc.wait_responses();
+    harness.rc.send(2, 0, 0, pages[round] + 64'h40, 8, 0, `SK_KIND_UNTRANSLATED);
+    harness.rc.wait_responses();
     wait_cycles(20);
-    rc.send(2, 0, 0, pages[round] + 64'h80, 8, 1, `SK_KIND_UNTRANSLATED);
-    rc.wait_responses();
-    if (rc.last_latency > utlb) utlb = rc.last_latency;
+    harness.rc.send(2, 0, 0, pages[round] + 64'h80, 8, 1, `SK_KIND_UNTRANSLATED);
+    harness.rc.wait_responses();
+    if (harness.rc.last_latency > utlb) utlb = harness.rc.last_latency;
 
     // 33 other fills push the page out of the micro-TLB
     for (int n = 4; n < 37; n++) begin
-      rc.send(2, 0, 0, pages[n], 8, 0, `SK_KIND_UNTRANSLATED);
-      rc.wait_responses();
+      harness.rc.send(2, 0, 0, pages[n], 8, 0, `SK_KIND_UNTRANSLATED);
+      harness.rc.wait_responses();
     end
     wait_cycles(20);
-    rc.send(2, 0, 0, pages[round] + 64'hc0, 8, 0, `SK_KIND_UNTRANSLATED);
-    rc.wait_responses();
-    if (rc.last_latency > iotlb) iotlb = rc.last_latency;
+    harness.rc.send(2, 0, 0, pages[round] + 64'hc0, 8, 0, `SK_KIND_UNTRANSLATED);
+    harness.rc.wait_responses();
+    if (harness.rc.last_latency > iotlb) iotlb = harness.rc.last_latency;
 
-    rc.send(5, 0, 0, pages[round], 8, 0, `SK_KIND_UNTRANSLATED);
-    rc.wait_responses();
+    harness.rc.send(5, 0, 0, pages[round], 8, 0, `SK_KIND_UNTRANSLATED);
+    harness.rc.wait_responses();
     wait_cycles(20);
-    rc.send(5, 0, 0, pages[round], 8, 1, `SK_KIND_UNTRANSLATED);
-    rc.wait_responses();
-    if (rc.last_latency > direct) direct = rc.last_latency;
+    harness.rc.send(5, 0, 0, pages[round], 8, 1, `SK_KIND_UNTRANSLATED);
+    harness.rc.wait_responses();
+    if (harness.rc.last_latency > direct) direct = harness.rc.last_latency;
   end
-  rc.wait_idle();
+  harness.rc.wait_idle();
   $display("FIGURE hit_latency_utlb %0d limit 4", utlb);
   $display("FIGURE hit_latency_iotlb %0d limit 7", iotlb);
   $display("FIGURE latency_no_lookup %0d limit 6", direct);
@@ -446,27 +446,27 @@ task automatic test_throughput_all_hit();
     write_device(r, d);
   end
   for (int r = 0; r < 64; r++)
-    foreach (pages[n]) rc.send(r, 0, 0, pages[n], 64, n % 2, `SK_KIND_UNTRANSLATED);
-  rc.wait_idle();
+    foreach (pages[n]) harness.rc.send(r, 0, 0, pages[n], 64, n % 2, `SK_KIND_UNTRANSLATED);
+  harness.rc.wait_idle();
 
   rsp_stall_percent = 0;
   req_gap_percent   = 0;
   release_delay_max = 300;
   for (int n = 0; n < 14000; n++)
-    rc.send(n % 64, 0, 0, pages[$urandom%pages.size()] + 64'($urandom % 64) * 64, 64, $urandom % 2,
+    harness.rc.send(n % 64, 0, 0, pages[$urandom%pages.size()] + 64'($urandom % 64) * 64, 64, $urandom % 2,
             `SK_KIND_UNTRANSLATED);
   wait_cycles(1000);
   start = cycle;
-  counted = rc.responses;
-  latency_sum = rc.latency_sum;
-  latency_count = rc.latency_count;
+  counted = harness.rc.responses;
+  latency_sum = harness.rc.latency_sum;
+  latency_count = harness.rc.latency_count;
   wait_cycles(10000);
-  counted = rc.responses - counted;
+  counted = harness.rc.responses - counted;
   rate = real'(counted) / 10000.0;
   $display("FIGURE throughput_all_hit %0.3f limit 0.95", rate);
   $display(
       "FIGURE loaded_latency_mean %0.2f",
-      real'(rc.latency_sum - latency_sum) / real'(rc.latency_count - latency_count + (rc.latency_count == latency_count)));
+      real'(harness.rc.latency_sum - latency_sum) / real'(harness.rc.latency_count - latency_count + (harness.rc.latency_count == latency_count)));
   if (rate < 0.95) fail($sformatf("throughput %0.3f responses per cycle, below 0.95", rate));
   finish_traffic();
 endtask
@@ -546,18 +546,18 @@ task automatic test_cmd_ring_wrap();
       end
     end
   end
-  if (rc.atsi_log.size() != expected_atsi.size())
-    fail($sformatf("%0d ats invalidations, expected %0d", rc.atsi_log.size(), expected_atsi.size()
+  if (harness.rc.atsi_log.size() != expected_atsi.size())
+    fail($sformatf("%0d ats invalidations, expected %0d", harness.rc.atsi_log.size(), expected_atsi.size()
          ));
-  foreach (rc.atsi_log[i]) begin
-    if (i < expected_atsi.size() && (rc.atsi_log[i].rid != expected_atsi[i][63:48] ||
-                                     rc.atsi_log[i].addr != 64'h40_0000 || rc.atsi_log[i].size != 22))
+  foreach (harness.rc.atsi_log[i]) begin
+    if (i < expected_atsi.size() && (harness.rc.atsi_log[i].rid != expected_atsi[i][63:48] ||
+                                     harness.rc.atsi_log[i].addr != 64'h40_0000 || harness.rc.atsi_log[i].size != 22))
       fail($sformatf(
            "ats invalidation %0d: rid %h addr %h size %0d",
            i,
-           rc.atsi_log[i].rid,
-           rc.atsi_log[i].addr,
-           rc.atsi_log[i].size
+           harness.rc.atsi_log[i].rid,
+           harness.rc.atsi_log[i].addr,
+           harness.rc.atsi_log[i].size
            ));
   end
   reg_expect(`SK_REG_IRQ_STATUS, 1 << `SK_IRQ_CWAIT, 1 << `SK_IRQ_CWAIT, "completion-wait cause");
@@ -598,7 +598,7 @@ task automatic halt_case(bit [127:0] bad, bit [3:0] kind, bit [7:0] reason, bit 
   e.reason = reason;
   e.count = 1;
   e.addr = bad_offset;
-  rc.expected_events.push_back(e);
+  harness.rc.expected_events.push_back(e);
 
   // mend the ring and restart
   error_line.delete();
@@ -658,7 +658,7 @@ task automatic test_illegal_command_halt();
     e.reason = `SK_CHE_STORE;
     e.count = 1;
     e.addr = offset;
-    rc.expected_events.push_back(e);
+    harness.rc.expected_events.push_back(e);
     error_line.delete();
     reg_write(`SK_REG_STATUS, 1 << `SK_STATUS_CMD_HALTED);
     wait_completions();
@@ -672,8 +672,8 @@ endtask
 
 task automatic fault_burst(int count, int base);
   for (int n = 0; n < count; n++)
-    rc.send(1, 0, 0, 64'h1_0000_0000 + 64'(base + n) * 64'h1000, 8, n % 2, `SK_KIND_UNTRANSLATED);
-  rc.wait_responses();
+    harness.rc.send(1, 0, 0, 64'h1_0000_0000 + 64'(base + n) * 64'h1000, 8, n % 2, `SK_KIND_UNTRANSLATED);
+  harness.rc.wait_responses();
 endtask
 
 task automatic test_event_ring_wrap_overflow();
@@ -698,7 +698,7 @@ task automatic test_event_ring_wrap_overflow();
   check_events();
 
   // fill the ring in paced bursts, then overflow it
-  rc.expected_events.delete();
+  harness.rc.expected_events.delete();
   ring_events.delete();
   for (int burst = 0; burst < 3; burst++) begin
     fault_burst(6, 1000 + burst * 6);
@@ -755,31 +755,31 @@ task automatic test_axi_error_table_read();
   collect_path(0, t);
   line = path_entries[path_entries.size()-1];
   error_line[line[51:4]] = 1;
-  for (int r = 0; r < 3; r++) rc.send(r, 0, 0, t.va, 8, r == 2, `SK_KIND_UNTRANSLATED);
-  rc.send(0, 0, 0, t.va, 8, 0, `SK_KIND_ATS);
-  rc.wait_responses();
+  for (int r = 0; r < 3; r++) harness.rc.send(r, 0, 0, t.va, 8, r == 2, `SK_KIND_UNTRANSLATED);
+  harness.rc.send(0, 0, 0, t.va, 8, 0, `SK_KIND_ATS);
+  harness.rc.wait_responses();
 
   // device-entry and pasid-entry read errors
   error_line[(DT_BASE+52'(6*32+16))>>4] = 1;
-  rc.send(6, 0, 0, t.va, 8, 0, `SK_KIND_UNTRANSLATED);
+  harness.rc.send(6, 0, 0, t.va, 8, 0, `SK_KIND_UNTRANSLATED);
   error_line[(groups[1].pt_ptr+52'h10)>>4] = 1;
-  rc.send(4, 1, 1, targets[1][$].va, 8, 0, `SK_KIND_UNTRANSLATED);
-  rc.wait_responses();
+  harness.rc.send(4, 1, 1, targets[1][$].va, 8, 0, `SK_KIND_UNTRANSLATED);
+  harness.rc.wait_responses();
 
   // stage-2 table read error inside a nested walk
   collect_path(2, targets[2][0]);
   line = path_entries[0];
   error_line[line[51:4]] = 1;
-  rc.send(5, targets[2][0].pasid_valid, targets[2][0].pasid, targets[2][0].va, 8, 0,
+  harness.rc.send(5, targets[2][0].pasid_valid, targets[2][0].pasid, targets[2][0].va, 8, 0,
           `SK_KIND_UNTRANSLATED);
-  rc.wait_responses();
+  harness.rc.wait_responses();
 
   // errors are not cached
   error_line.delete();
-  for (int r = 0; r < 3; r++) rc.send(r, 0, 0, t.va, 8, 0, `SK_KIND_UNTRANSLATED);
-  rc.send(6, 0, 0, t.va, 8, 0, `SK_KIND_UNTRANSLATED);
-  rc.send(4, 1, 1, targets[1][$].va, 8, 0, `SK_KIND_UNTRANSLATED);
-  rc.send(5, targets[2][0].pasid_valid, targets[2][0].pasid, targets[2][0].va, 8, 0,
+  for (int r = 0; r < 3; r++) harness.rc.send(r, 0, 0, t.va, 8, 0, `SK_KIND_UNTRANSLATED);
+  harness.rc.send(6, 0, 0, t.va, 8, 0, `SK_KIND_UNTRANSLATED);
+  harness.rc.send(4, 1, 1, targets[1][$].va, 8, 0, `SK_KIND_UNTRANSLATED);
+  harness.rc.send(5, targets[2][0].pasid_valid, targets[2][0].pasid, targets[2][0].va, 8, 0,
           `SK_KIND_UNTRANSLATED);
   finish_traffic();
 endtask
@@ -791,7 +791,7 @@ task automatic test_pde_next_level_not_lower();
   int case_count;
   start_block(32);
   reg_write(`SK_REG_CONTAIN_THRESH, 0);
-  rc.serial_checks = 1;
+  harness.rc.serial_checks = 1;
   case_count = 0;
 
   // one stage-2 domain per case, depth 4, with a bad next level at some level
@@ -817,10 +817,10 @@ task automatic test_pde_next_level_not_lower();
       endcase
       write64(address, e);
       write_device(case_count, group_dte(g, 1, 1, 1));
-      rc.send(case_count, 0, 0, va, 8, 0, `SK_KIND_UNTRANSLATED);
-      rc.wait_responses();
-      rc.send(case_count, 0, 0, va, 8, 1, `SK_KIND_ATS);
-      rc.wait_responses();
+      harness.rc.send(case_count, 0, 0, va, 8, 0, `SK_KIND_UNTRANSLATED);
+      harness.rc.wait_responses();
+      harness.rc.send(case_count, 0, 0, va, 8, 1, `SK_KIND_ATS);
+      harness.rc.wait_responses();
       case_count++;
     end
   end
@@ -841,9 +841,9 @@ task automatic test_pde_next_level_not_lower();
       write64(address, e);
     end
     for (int i = 0; i < targets[g].size(); i++) begin
-      rc.send(case_count, targets[g][i].pasid_valid, targets[g][i].pasid, targets[g][i].va, 8, 0,
+      harness.rc.send(case_count, targets[g][i].pasid_valid, targets[g][i].pasid, targets[g][i].va, 8, 0,
               `SK_KIND_UNTRANSLATED);
-      rc.wait_responses();
+      harness.rc.wait_responses();
     end
     case_count++;
   end
@@ -871,10 +871,10 @@ task automatic test_pde_next_level_not_lower();
     void'(map_page(1, g.s2_root, 6, s1_root, 6, va, gpa, 1, 1, 1, 0));
     void'(map_page(0, 0, 0, g.s2_root, 6, {12'h0, gpa}, random_pa(), 1, 1, 1, 0));
     write_device(id, group_dte(id, 1, 1, 0));
-    rc.send(id, 0, 0, va, 8, 0, `SK_KIND_UNTRANSLATED);
-    rc.wait_responses();
-    if (rc.last_pred.table_reads != 48)
-      fail($sformatf("longest walk has %0d reads in the model", rc.last_pred.table_reads));
+    harness.rc.send(id, 0, 0, va, 8, 0, `SK_KIND_UNTRANSLATED);
+    harness.rc.wait_responses();
+    if (harness.rc.last_pred.table_reads != 48)
+      fail($sformatf("longest walk has %0d reads in the model", harness.rc.last_pred.table_reads));
   end
   finish_traffic();
 endtask
@@ -892,7 +892,7 @@ task automatic test_backpressure_all_ports();
   start_block(16, 6, 15);
   reg_write(`SK_REG_CONTAIN_THRESH, 0);
   reg_write(`SK_REG_ATS_TIMEOUT, 1500);
-  rc.expect_timeouts = 1;
+  harness.rc.expect_timeouts = 1;
   random_setup(-1, 6, 20, 10, 2, 3);
   for (int n = 0; n < 900; n++) begin
     random_request();
@@ -904,7 +904,7 @@ task automatic test_backpressure_all_ports();
       batch.push_back(cmd_inv_pages(1 + $urandom % 6, 1, 0, 0, 1, 0, 0));
       batch.push_back(cmd_completion_wait(1, 1, 32'(n), FLAG_BASE + 52'h40));
       cmd_post(batch);
-      rc.wait_responses();
+      harness.rc.wait_responses();
     end
   end
   wait_completions(400000);
@@ -927,11 +927,11 @@ task automatic test_reset_mid_traffic();
     wait_cycles(300 + $urandom % 1500);
 
     // reset with requests, walks, commands and events in flight
-    rc.keep_presented();
+    harness.rc.keep_presented();
     translate_enable = 0;
     rst_n <= 1'b0;
     wait_cycles(1 + $urandom % 8);
-    rc.expected_events.delete();
+    harness.rc.expected_events.delete();
     ring_events.delete();
     cmd_tail = 0;
     evt_head = 0;
@@ -947,7 +947,7 @@ task automatic test_reset_mid_traffic();
     released = cycle;
     while (!s_req_ready && cycle - released < 1200) @(posedge clk);
     if (!s_req_ready) fail("s_req_ready still low 1,200 cycles after reset");
-    rc.wait_responses();
+    harness.rc.wait_responses();
     wait_cycles(8);
     setup_device_table(dt_size);
     setup_rings(6, 15);

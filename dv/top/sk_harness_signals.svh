@@ -1,0 +1,97 @@
+logic clk;
+logic rst_n;
+
+logic s_req_valid;
+logic s_req_ready;
+logic [`SK_TAG_W-1:0] s_req_tag;
+logic [`SK_RID_W-1:0] s_req_rid;
+logic s_req_pasid_valid;
+logic [`SK_PASID_W-1:0] s_req_pasid;
+logic [`SK_VA_W-1:0] s_req_addr;
+logic [`SK_LEN_W-1:0] s_req_len;
+logic s_req_write;
+logic [`SK_KIND_W-1:0] s_req_kind;
+logic m_rsp_valid;
+logic m_rsp_ready;
+logic [`SK_TAG_W-1:0] m_rsp_tag;
+logic m_rsp_status;
+logic [`SK_PA_W-1:0] m_rsp_addr;
+logic [`SK_SIZE_W-1:0] m_rsp_size;
+logic m_rsp_read_ok;
+logic m_rsp_write_ok;
+logic s_rel_valid;
+logic s_rel_ready;
+logic [`SK_TAG_W-1:0] s_rel_tag;
+logic m_atsi_valid;
+logic m_atsi_ready;
+logic [`SK_RID_W-1:0] m_atsi_rid;
+logic m_atsi_pasid_valid;
+logic [`SK_PASID_W-1:0] m_atsi_pasid;
+logic [`SK_VA_W-1:0] m_atsi_addr;
+logic [`SK_SIZE_W-1:0] m_atsi_size;
+logic [`SK_ITAG_W-1:0] m_atsi_itag;
+logic s_atsc_valid;
+logic s_atsc_ready;
+logic [`SK_RID_W-1:0] s_atsc_rid;
+logic [`SK_ITAG_W-1:0] s_atsc_itag;
+
+logic [`SK_AXI_ID_W-1:0] awid;
+logic [`SK_AXI_ADDR_W-1:0] awaddr;
+logic [7:0] awlen;
+logic [2:0] awsize;
+logic [1:0] awburst;
+logic awvalid;
+logic awready;
+logic [`SK_AXI_DATA_W-1:0] wdata;
+logic [`SK_AXI_STRB_W-1:0] wstrb;
+logic wlast;
+logic wvalid;
+logic wready;
+logic [`SK_AXI_ID_W-1:0] bid;
+logic [1:0] bresp;
+logic bvalid;
+logic bready;
+logic [`SK_AXI_ID_W-1:0] arid;
+logic [`SK_AXI_ADDR_W-1:0] araddr;
+logic [7:0] arlen;
+logic [2:0] arsize;
+logic [1:0] arburst;
+logic arvalid;
+logic arready;
+logic [`SK_AXI_ID_W-1:0] rid;
+logic [`SK_AXI_DATA_W-1:0] rdata;
+logic [1:0] rresp;
+logic rlast;
+logic rvalid;
+logic rready;
+
+logic psel;
+logic penable;
+logic pwrite;
+logic [`SK_APB_ADDR_W-1:0] paddr;
+logic [`SK_APB_DATA_W-1:0] pwdata;
+logic [3:0] pstrb;
+logic [2:0] pprot;
+logic pready;
+logic [`SK_APB_DATA_W-1:0] prdata;
+logic pslverr;
+logic irq;
+
+logic rsp_hold;
+logic release_hold;
+logic own_rel_valid;
+logic [`SK_TAG_W-1:0] own_rel_tag;
+logic own_atsc_valid;
+logic [`SK_RID_W-1:0] own_atsc_rid;
+logic [`SK_ITAG_W-1:0] own_atsc_itag;
+
+// held responses and releases, and the test's own releases and completions
+initial begin
+  rsp_hold = 1'b0;
+  release_hold = 1'b0;
+  own_rel_valid = 1'b0;
+  own_rel_tag = '0;
+  own_atsc_valid = 1'b0;
+  own_atsc_rid = '0;
+  own_atsc_itag = '0;
+end
