@@ -309,6 +309,17 @@ endtask
 
 // a response held by the root complex across a completion wait, released late
 
+// a page of group 0 that the model answers without a fault, starting the
+// search at the given target, because a faulted response is never released
+function automatic bit [63:0] released_target(int first, bit write);
+  for (int k = 0; k < targets[0].size(); k++) begin
+    bit [63:0] va;
+    va = targets[0][(first+k)%targets[0].size()].va;
+    if (!predict(1, 0, 0, va, 64, write, `SK_KIND_UNTRANSLATED).abort) return va;
+  end
+  $fatal(1, "no page of group 0 takes a %s", write ? "write" : "read");
+endfunction
+
 task automatic test_completion_wait_release_order();
   target_t t;
   sys_start(16);
@@ -331,7 +342,9 @@ task automatic test_completion_wait_release_order();
     rsp_stall_percent = 100;
     wait_cycles(2);
     if (round == 3) harness.rc.send(1, 0, 0, {12'h000, random_pa()} & ~64'hfff, 64, 1, `SK_KIND_TRANSLATED);
-    else harness.rc.send(1, 0, 0, targets[0][round].va, 64, round != 1, `SK_KIND_UNTRANSLATED);
+    else
+      harness.rc.send(1, 0, 0, released_target(round, round != 1), 64, round != 1,
+                      `SK_KIND_UNTRANSLATED);
     wait_accept(tag);
     wait_cycles(30);
     cmd_one(cmd_completion_wait(
