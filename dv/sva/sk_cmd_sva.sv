@@ -154,7 +154,9 @@ module sk_cmd_sva (
       st_cmd_halted && !cfg_halt_clr |=> st_cmd_halted);
   // the count and the head fall to 0 in a reset, which may last one cycle
   a_cw_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && $changed(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $changed(
       st_cw_count
   ) |-> st_cw_count == $past(
       st_cw_count
@@ -165,7 +167,9 @@ module sk_cmd_sva (
   // the head moves one entry at a time unless software loads it
   wire [`SK_RING_OFF_W-1:0] ring_mask = ~({`SK_RING_OFF_W{1'b1}} << (cfg_cmd_log + 5'd4));
   a_head_step :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && $changed(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $changed(
       st_cmd_head
   ) && !$past(
       cfg_cmd_head_wr

@@ -51,7 +51,9 @@ module sk_evt_sva (
   // the next two compare with the cycle before, so they skip the first cycle
   // after a reset, which may have lasted a single cycle.
   a_tail_on_okay :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && $changed(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $changed(
       st_evt_tail
   ) && !$past(
       cfg_evt_tail_wr
@@ -61,7 +63,9 @@ module sk_evt_sva (
 
   // drop counter only grows unless cleared
   a_drops_grow :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && !$past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && !$past(
       cfg_drop_clr
   ) |-> st_drop_count >= $past(
       st_drop_count
@@ -69,7 +73,9 @@ module sk_evt_sva (
 
   // status bits fall only when software clears them
   a_status_w1c :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> ($past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> ($past(
       st_irq_status
   ) & ~st_irq_status & ~$past(
       cfg_irq_clr
