@@ -153,7 +153,8 @@ task automatic test_translated_without_ats();
     int r;
     r = 1 + $urandom % 9;
     if (chance(50))
-      harness.rc.send(r, 0, 0, {12'h000, random_pa()} & ~64'hfff, 64, $urandom % 2, `SK_KIND_TRANSLATED);
+      harness.rc.send(r, 0, 0, {12'h000, random_pa()} & ~64'hfff, 64, $urandom % 2,
+                      `SK_KIND_TRANSLATED);
     else if (rid_groups[r] >= 0) begin
       target_t t;
       t = targets[rid_groups[r]][$urandom%targets[rid_groups[r]].size()];
@@ -229,7 +230,7 @@ task automatic test_ats_answers();
       target_t t;
       t = targets[g][$urandom%targets[g].size()];
       harness.rc.send(r, t.pasid_valid, t.pasid, t.va, 8, $urandom % 2, chance(80
-              ) ? `SK_KIND_ATS : `SK_KIND_UNTRANSLATED);
+                      ) ? `SK_KIND_ATS : `SK_KIND_UNTRANSLATED);
     end else harness.rc.send(r, 0, 0, random_va(1 + $urandom % 4), 8, 0, `SK_KIND_ATS);
   end
   sys_finish();
@@ -341,7 +342,8 @@ task automatic test_completion_wait_release_order();
     // response held by m_rsp_ready, then the completion wait
     rsp_stall_percent = 100;
     wait_cycles(2);
-    if (round == 3) harness.rc.send(1, 0, 0, {12'h000, random_pa()} & ~64'hfff, 64, 1, `SK_KIND_TRANSLATED);
+    if (round == 3)
+      harness.rc.send(1, 0, 0, {12'h000, random_pa()} & ~64'hfff, 64, 1, `SK_KIND_TRANSLATED);
     else
       harness.rc.send(1, 0, 0, released_target(round, round != 1), 64, round != 1,
                       `SK_KIND_UNTRANSLATED);

@@ -114,7 +114,8 @@ task automatic sys_finish();
   settle_events();
   reg_read(`SK_REG_DROP_COUNT, dropped);
   sys_check_events(dropped);
-  $display("requests %0d, responses %0d, aborts %0d", requests_seen, responses_seen, harness.rc.aborts);
+  $display("requests %0d, responses %0d, aborts %0d", requests_seen, responses_seen,
+           harness.rc.aborts);
 endtask
 
 // one request on its own, waiting for its response

@@ -65,7 +65,7 @@ task automatic test_fault_containment();
   do begin
     for (int n = 0; n < 48; n++) begin
       harness.rc.send(10, 0, 0, fault_base + 64'(bursts * 64 + n) * 64'h20_0000, 8, n % 2,
-              `SK_KIND_UNTRANSLATED);
+                      `SK_KIND_UNTRANSLATED);
       if (n % 6 == 0) begin
         target_t t;
         t = targets[0][1+$urandom%(targets[0].size()-1)];
@@ -99,7 +99,8 @@ task automatic test_fault_containment();
   expect_reasons(10, mark, `SK_PF_CONTAINED, "contained requester");
 
   // containment survives device-cache replacement
-  for (int r = 20; r < 100; r++) harness.rc.send(r, 0, 0, 64'h1000 * r, 8, 0, `SK_KIND_UNTRANSLATED);
+  for (int r = 20; r < 100; r++)
+    harness.rc.send(r, 0, 0, 64'h1000 * r, 8, 0, `SK_KIND_UNTRANSLATED);
   harness.rc.wait_responses();
   mark  = ring_events.size();
   reads = table_reads;
@@ -126,7 +127,7 @@ task automatic test_fault_containment();
   for (int burst = 0; burst < 4; burst++) begin
     for (int n = 0; n < 48; n++)
     harness.rc.send(13, 0, 0, fault_base + 64'(burst * 64 + n) * 64'h20_0000 + 64'h1000, 8, 0,
-            `SK_KIND_UNTRANSLATED);
+                    `SK_KIND_UNTRANSLATED);
     harness.rc.wait_responses();
   end
   expect_reg(`SK_REG_CONTAIN_LAST, 32'hffff_ffff, contain_last_of(10), "CONTAIN_LAST, threshold 0");
@@ -246,12 +247,12 @@ task automatic isolation_run(int requesters, bit with_fault, int window, int lea
     slot = n % (requesters + with_fault);
     if (slot == requesters) begin
       harness.rc.send(requesters, fault_pasid_valid, fault_pasid,
-              fault_pages[fault_index%fault_pages.size()] | 64'h100, 64, fault_index % 2,
-              `SK_KIND_UNTRANSLATED);
+                      fault_pages[fault_index%fault_pages.size()] | 64'h100, 64, fault_index % 2,
+                      `SK_KIND_UNTRANSLATED);
       fault_index++;
     end else
-      harness.rc.send(slot, 0, 0, hit_pages[$urandom%hit_pages.size()] + 64'($urandom % 64) * 64, 64,
-              $urandom % 2, `SK_KIND_UNTRANSLATED);
+      harness.rc.send(slot, 0, 0, hit_pages[$urandom%hit_pages.size()] + 64'($urandom % 64) * 64,
+                      64, $urandom % 2, `SK_KIND_UNTRANSLATED);
   end
 
   wait_cycles(lead);

@@ -317,7 +317,8 @@ endfunction
 
 // every accepted request got one response
 task automatic check_counts();
-  if (harness.rc.outstanding != 0) fail($sformatf("%0d requests still outstanding", harness.rc.outstanding));
+  if (harness.rc.outstanding != 0)
+    fail($sformatf("%0d requests still outstanding", harness.rc.outstanding));
   if (requests_seen != responses_seen + lost_by_reset)
     fail($sformatf(
          "%0d requests accepted, %0d responses, %0d lost to resets",

@@ -13,8 +13,8 @@ task automatic hit_window(int requesters, int window, int lead, output real rate
   for (int n = 0; n < total; n++) begin
     int r;
     r = n % requesters;
-    harness.rc.send(r, 0, 0, hit_pages[(n/requesters+r)%hit_pages.size()] + 64'($urandom % 64) * 64, 64,
-            $urandom % 2, `SK_KIND_UNTRANSLATED);
+    harness.rc.send(r, 0, 0, hit_pages[(n/requesters+r)%hit_pages.size()] + 64'($urandom % 64) * 64,
+                    64, $urandom % 2, `SK_KIND_UNTRANSLATED);
   end
   wait_cycles(lead);
   start = cycle;

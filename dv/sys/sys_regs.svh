@@ -491,7 +491,8 @@ task automatic test_cwait_interrupt_ring_full();
   set_ctrl(1 << `SK_CTRL_TE | 1 << `SK_CTRL_CMD_EN | 1 << `SK_CTRL_EVT_EN);
   reg_write(`SK_REG_IRQ_ENABLE, 32'h4);
 
-  for (int n = 0; n < 30; n++) harness.rc.send(25, 0, 0, 64'h1_0000 * n, 8, 0, `SK_KIND_UNTRANSLATED);
+  for (int n = 0; n < 30; n++)
+    harness.rc.send(25, 0, 0, 64'h1_0000 * n, 8, 0, `SK_KIND_UNTRANSLATED);
   harness.rc.wait_responses();
   wait_cycles(500);
   expect_reg(`SK_REG_STATUS, 32'h2, 32'h2, "overflow with a full ring");
@@ -508,7 +509,8 @@ task automatic test_cwait_interrupt_ring_full();
   // MSI, with more events dropped meanwhile
   set_ctrl(ctrl_value | 1 << `SK_CTRL_MSI_EN);
   mark = cycle;
-  for (int n = 30; n < 40; n++) harness.rc.send(25, 0, 0, 64'h1_0000 * n, 8, 1, `SK_KIND_UNTRANSLATED);
+  for (int n = 30; n < 40; n++)
+    harness.rc.send(25, 0, 0, 64'h1_0000 * n, 8, 1, `SK_KIND_UNTRANSLATED);
   cmd_one(cmd_completion_wait(1, 1, 32'h99, FLAG_BASE));
   wait_completions();
   wait_cycles(400);

@@ -13,7 +13,8 @@ task automatic reset_traffic(int count);
     g = reset_rid_group[r];
     t = targets[g][$urandom%targets[g].size()];
     kind = chance(70) ? `SK_KIND_UNTRANSLATED : (chance(50) ? `SK_KIND_ATS : `SK_KIND_TRANSLATED);
-    if (kind == `SK_KIND_TRANSLATED) harness.rc.send(r, 0, 0, {12'h0, random_pa()} & ~64'hfff, 64, 1, kind);
+    if (kind == `SK_KIND_TRANSLATED)
+      harness.rc.send(r, 0, 0, {12'h0, random_pa()} & ~64'hfff, 64, 1, kind);
     else if (chance(10)) harness.rc.send(r, 0, 0, random_va(4), 8, $urandom % 2, kind);
     else harness.rc.send(r, t.pasid_valid, t.pasid, t.va, 16, $urandom % 2, kind);
   end

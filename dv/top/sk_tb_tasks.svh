@@ -234,8 +234,9 @@ task automatic check_events(int dropped = 0);
     foreach (harness.rc.expected_events[j])
     if (merge_key(
             harness.rc.expected_events[j]
-        ) == key && harness.rc.expected_events[j].reason == ring_events[i].reason && harness.rc.expected_events[
-            j].write == ring_events[i].write && harness.rc.expected_events[j].addr == ring_events[i].addr)
+        ) == key && harness.rc.expected_events[j].reason == ring_events[i].reason &&
+            harness.rc.expected_events[j].write == ring_events[i].write &&
+            harness.rc.expected_events[j].addr == ring_events[i].addr)
       match = 1'b1;
     if (!match)
       fail($sformatf("event fields differ from every occurrence: %s", event_text(ring_events[i])));

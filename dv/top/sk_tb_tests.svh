@@ -188,7 +188,7 @@ task automatic test_smoke_pass_through();
     va = {$urandom, $urandom};
     va[63:52] = chance(90) ? 12'h0 : 12'($urandom);
     harness.rc.send(r == 8 ? 70 : r, 0, 0, va, 1 + $urandom % (4096 - va[11:0]), $urandom % 2,
-            $urandom % 2 ? `SK_KIND_UNTRANSLATED : `SK_KIND_ATS);
+                    $urandom % 2 ? `SK_KIND_UNTRANSLATED : `SK_KIND_ATS);
     if (chance(20)) harness.rc.wait_responses();
   end
   finish_traffic();
@@ -453,8 +453,8 @@ task automatic test_throughput_all_hit();
   req_gap_percent   = 0;
   release_delay_max = 300;
   for (int n = 0; n < 14000; n++)
-    harness.rc.send(n % 64, 0, 0, pages[$urandom%pages.size()] + 64'($urandom % 64) * 64, 64, $urandom % 2,
-            `SK_KIND_UNTRANSLATED);
+    harness.rc.send(n % 64, 0, 0, pages[$urandom%pages.size()] + 64'($urandom % 64) * 64, 64,
+                    $urandom % 2, `SK_KIND_UNTRANSLATED);
   wait_cycles(1000);
   start = cycle;
   counted = harness.rc.responses;
@@ -547,8 +547,8 @@ task automatic test_cmd_ring_wrap();
     end
   end
   if (harness.rc.atsi_log.size() != expected_atsi.size())
-    fail($sformatf("%0d ats invalidations, expected %0d", harness.rc.atsi_log.size(), expected_atsi.size()
-         ));
+    fail($sformatf(
+         "%0d ats invalidations, expected %0d", harness.rc.atsi_log.size(), expected_atsi.size()));
   foreach (harness.rc.atsi_log[i]) begin
     if (i < expected_atsi.size() && (harness.rc.atsi_log[i].rid != expected_atsi[i][63:48] ||
                                      harness.rc.atsi_log[i].addr != 64'h40_0000 || harness.rc.atsi_log[i].size != 22))
@@ -672,7 +672,8 @@ endtask
 
 task automatic fault_burst(int count, int base);
   for (int n = 0; n < count; n++)
-    harness.rc.send(1, 0, 0, 64'h1_0000_0000 + 64'(base + n) * 64'h1000, 8, n % 2, `SK_KIND_UNTRANSLATED);
+    harness.rc.send(1, 0, 0, 64'h1_0000_0000 + 64'(base + n) * 64'h1000, 8, n % 2,
+                    `SK_KIND_UNTRANSLATED);
   harness.rc.wait_responses();
 endtask
 
@@ -771,7 +772,7 @@ task automatic test_axi_error_table_read();
   line = path_entries[0];
   error_line[line[51:4]] = 1;
   harness.rc.send(5, targets[2][0].pasid_valid, targets[2][0].pasid, targets[2][0].va, 8, 0,
-          `SK_KIND_UNTRANSLATED);
+                  `SK_KIND_UNTRANSLATED);
   harness.rc.wait_responses();
 
   // errors are not cached
@@ -780,7 +781,7 @@ task automatic test_axi_error_table_read();
   harness.rc.send(6, 0, 0, t.va, 8, 0, `SK_KIND_UNTRANSLATED);
   harness.rc.send(4, 1, 1, targets[1][$].va, 8, 0, `SK_KIND_UNTRANSLATED);
   harness.rc.send(5, targets[2][0].pasid_valid, targets[2][0].pasid, targets[2][0].va, 8, 0,
-          `SK_KIND_UNTRANSLATED);
+                  `SK_KIND_UNTRANSLATED);
   finish_traffic();
 endtask
 
@@ -841,8 +842,8 @@ task automatic test_pde_next_level_not_lower();
       write64(address, e);
     end
     for (int i = 0; i < targets[g].size(); i++) begin
-      harness.rc.send(case_count, targets[g][i].pasid_valid, targets[g][i].pasid, targets[g][i].va, 8, 0,
-              `SK_KIND_UNTRANSLATED);
+      harness.rc.send(case_count, targets[g][i].pasid_valid, targets[g][i].pasid, targets[g][i].va,
+                      8, 0, `SK_KIND_UNTRANSLATED);
       harness.rc.wait_responses();
     end
     case_count++;
