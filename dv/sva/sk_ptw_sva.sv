@@ -222,9 +222,13 @@ module sk_ptw_wcache_sva #(
     for (e = 0; e < `SK_WC_ENTRIES; e = e + 1) begin : g_entry
       a_cleared :
       assert property (clear_ack |=> !(valid[e] && owned(e, clr_domain, clr_stage2)));
-      // an entry leaves only through a clear of its own domain and stage
+      // an entry leaves only through a clear of its own domain and stage. The
+      // sampled rst_n keeps an attempt from starting at the edge of a reset of
+      // one cycle, whose release the disable condition already sees.
       a_exact :
-      assert property (valid[e] && !(clr_run && owned(e, clr_domain, clr_stage2)) |=> valid[e]);
+      assert property (rst_n && valid[e] && !(clr_run && owned(
+          e, clr_domain, clr_stage2
+      )) |=> valid[e]);
     end
   endgenerate
 
