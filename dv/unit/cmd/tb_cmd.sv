@@ -287,7 +287,8 @@ module tb_cmd;
   int late_rate = 30;
   logic s_atsc_ready_q = 1'b0;
 
-  logic rst_q = 1'b0;
+  // no reset cycle is sampled before the first edge, whose outputs hold the start state
+  logic rst_q = 1'b1;
 
   always @(posedge clk) s_atsc_ready_q <= s_atsc_ready;
   always @(posedge clk) rst_q <= rst_n;

@@ -71,7 +71,8 @@ module tb_evt;
   always #1.25 clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
 
-  logic rst_q = 1'b0;
+  // no reset cycle is sampled before the first edge, whose outputs hold the start state
+  logic rst_q = 1'b1;
   always @(posedge clk) rst_q <= rst_n;
 
   // unit ports
