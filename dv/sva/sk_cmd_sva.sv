@@ -74,9 +74,11 @@ module sk_cmd_sva (
       m_aw_valid && !m_aw_ready |=> m_aw_valid && $stable(
       {m_aw_id, m_aw_addr, m_aw_data, m_aw_strb}
   ));
+  // m_atsi_valid follows its register in reset, so the sampled rst_n keeps an
+  // attempt from starting at the edge of a one-cycle reset
   a_atsi_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_atsi_valid && !m_atsi_ready |=> m_atsi_valid && $stable(
+      rst_n && m_atsi_valid && !m_atsi_ready |=> m_atsi_valid && $stable(
       {m_atsi_rid, m_atsi_pasid_valid, m_atsi_pasid, m_atsi_addr, m_atsi_size, m_atsi_itag}
   ));
   a_fence_hold :

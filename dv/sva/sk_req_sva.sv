@@ -75,9 +75,11 @@ module sk_req_sva (
   assert property (@(posedge clk) disable iff (1'b0)
       !rst_n ##1 !rst_n |-> !s_req_ready && !m_rsp_valid && !s_rel_ready);
 
-  // response port holds its offer
+  // response port holds its offer. The unit's port is not gated with rst_n,
+  // so the sampled rst_n keeps an attempt from starting at the edge of a
+  // one-cycle reset.
   a_rsp_hold :
-  assert property (m_rsp_valid && !m_rsp_ready |=> m_rsp_valid && $stable(
+  assert property (rst_n && m_rsp_valid && !m_rsp_ready |=> m_rsp_valid && $stable(
       m_rsp_tag
   ) && $stable(
       m_rsp_status
