@@ -79,3 +79,10 @@ Checks
 - The assertion ``a_reset_quiet`` of the request-unit checker sits under the
   checker's ``disable iff (!rst_n)`` and so checks nothing. The port
   handshakes in reset are checked by the top-level checker instead.
+- The bound checkers misreport the first two cycles of a power-up reset that
+  holds ``rst_n`` low for a single rising edge, because the disable
+  condition already sees the release while the sampled state is still the
+  random start. Every test holds its first reset for ten cycles.
+- ``make test`` runs the RTL from a random two-state start, not from an
+  unknown (X) start. A register left unreset whose X would spread is seen
+  only in the gate-level reset run of ``make pnr``.

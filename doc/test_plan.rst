@@ -11,6 +11,12 @@ latency, back-pressure and SLVERR on chosen addresses. Unless a test says
 otherwise, the root complex releases each successful DMA 1 to 300 cycles
 after its response and keeps the two link orders of the specification.
 
+Every unit and top-level test starts the design under test from random
+register and RAM contents drawn from its seed, in the simulator and in the
+coverage build, and runs with the bound checkers of ``dv/sva``. The
+top-level suites share one harness (``dv/top/sk_harness.sv``) with the block
+and the root-complex and memory models.
+
 Invariants
 ----------
 
