@@ -43,6 +43,12 @@ module sk_ptw_walk_sva (
     input logic                                 alloc_cut,
     input logic                                 r6_valid_reg,
     input logic [             `SK_WALKER_W-1:0] r6_walker_reg,
+    input logic                                 r6_rsv_reg,
+    input logic [             `SK_WALKER_W-1:0] r6_rsv_walker_reg,
+    input logic                                 wr_rsv_release,
+    input logic [             `SK_WALKER_W-1:0] wr_rsv_walker,
+    input logic [                `SK_PTW_N-1:0] alloc_en,
+    input logic [                `SK_PTW_N-1:0] release_en,
     input logic                                 r6_stale_reg,
     input logic [                `SK_DOM_W-1:0] r6_domain_reg,
     input logic [              `SK_PASID_W-1:0] r6_pasid_reg,
@@ -100,6 +106,31 @@ module sk_ptw_walk_sva (
       upd_walker_reg <= wb_en;
     end
   end
+
+  // a reserved walker is started or freed by the answer of its replay,
+  // whatever the answer, and is never left reserved for long
+  localparam int RSV_MAX = 512;
+
+  a_rsv_release_held :
+  assert property (wr_rsv_release |-> w_rsv[wr_rsv_walker]);
+  a_rsv_answer_ends :
+  assert property (r6_valid_reg && r6_rsv_reg |->
+                   alloc_en[r6_rsv_walker_reg] || release_en[r6_rsv_walker_reg]);
+
+  generate
+    for (genvar g = 0; g < N; g++) begin : g_rsv_time
+      logic [9:0] rsv_cycles;
+      always @(posedge clk) begin
+        if (!rst_n || !w_rsv[g]) begin
+          rsv_cycles <= '0;
+        end else if (rsv_cycles != 10'h3ff) begin
+          rsv_cycles <= rsv_cycles + 10'd1;
+        end
+      end
+      a_rsv_bounded :
+      assert property (rsv_cycles < 10'(RSV_MAX));
+    end
+  endgenerate
 
   // joins
   a_join_open :
