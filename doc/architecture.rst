@@ -209,16 +209,30 @@ if one RID is capped and none if two are. The eligible slots then go to a
 64-way oldest-first select, the same as the parking select, so the cycle of
 the choice holds only registered marks.
 
-The marks are exact in every cycle except the one after a reservation or a
-start. The owner of a reservation is the RID of the chosen slot, known only at
-the end of the cycle, and the owner of a start comes with the answer, so both
-are written a cycle later. ``sk_ptw`` makes no reservation in the cycle after
-either, and ``sk_req`` allows no start in the cycle after a reservation, nor
-for the RID of a start answered in the cycle before, so the marks of that
-cycle are never used where they are behind. Because ``walker_held`` is
-registered before use, a walker counts through its first free cycle, as the
-interface specification defines it. The late count can delay a capped
-requester's next walker but never gives a fifth.
+The marks are registered at the end of each cycle from three inputs: the
+owner registers with the reservation and the start of the cycle before put
+in, the match bits formed the same way, and ``walker_held`` of the cycle.
+The owner of a reservation is the RID of the chosen slot, and the owner of a
+start comes with its answer, so both are registered at the end of their cycle
+and reach the owner registers a cycle later. The marks formed in the next
+cycle already count them. For a reservation in cycle R, ``walker_held`` shows
+the walker from R+1, its owner is put in during R+1, and the marks used in
+R+2 count it. A start answered in cycle 6 is counted the same way by the
+marks used in cycle 8. Only the marks used in the cycle right after a
+reservation or a start (R+1, or cycle 7) leave that walker out. ``sk_ptw``
+makes no reservation in that cycle, and ``sk_req`` allows no start in it
+after a reservation, nor for the RID of the start, so these marks are never
+used where they are behind.
+
+``walker_held`` is high for a walker in every state but free: reserved,
+fetching its PASID context, stepping, reading, done, and holding its result
+until its IOTLB fill has passed or is dropped. A walker is therefore counted
+from the cycle after its reservation or start through its first free cycle,
+as the interface specification defines it. Along with the capped marks, a
+second set of marks registered in the same way is set for the walkers of
+every RID that holds three or more. ``wr_start_ok`` uses the capped marks of
+the miss's RID and ``wr_start_ok_extra`` uses these, so that the walker
+being started in the answer cycle is counted as one more.
 
 A new miss may start a free walker only when ``sk_req`` allows it
 (``wr_start_ok``) and no slot is answered WAIT or sent back to waiting by a
@@ -724,8 +738,13 @@ Walk channels
        ``wr_start_ok_extra`` when a START for its RID is being answered.
    * - ``wr_rsv_release``, ``wr_rsv_walker``
      - ``sk_req`` to ``sk_ptw``
-     - Pulse in cycle 5 when a replay that holds a reservation needs no walk
-       (it hit, or its device entry missed). The walker is free again.
+     - Pulse in cycle 5 when a replay that holds a reservation makes no walk
+       request. This covers a TLB hit, a device-entry miss, and every abort
+       in cycle 3 or 5 (translation off, a failed request check, a
+       device-entry fault). The walker is free from cycle 6. A replay that
+       makes its walk request and is not answered START has its walker freed
+       by ``sk_ptw`` in the answer cycle (JOIN, RESULT or CONTAINED), and the
+       walker is free from cycle 7.
    * - ``wa_valid``, ``wa_slot``, ``wa_kind``, ``wa_walker``, ``wa_status``,
        ``wa_reason``, ``wa_ppn``, ``wa_size``, ``wa_r``, ``wa_w``
      - ``sk_ptw`` to ``sk_req``
@@ -738,8 +757,9 @@ Walk channels
      - At least one eligible slot waits for a walker.
    * - ``walker_held``
      - ``sk_ptw`` to ``sk_req``
-     - One bit per walker, from its state register. The walker is reserved
-       or walking. ``sk_req`` registers it before use.
+     - One bit per walker, from its state register. High in every state
+       but free, including the hold of the result until the IOTLB fill
+       passes. ``sk_req`` registers it before use.
    * - ``wf_valid``, ``wf_walker``
      - ``sk_ptw`` to ``sk_req``
      - Pulse in every cycle in which ``ww_any`` is high, a walker is free and
@@ -1035,7 +1055,7 @@ leaves open:
 - The walk answer reaches the slot one cycle after the walk request, which
   is why a walker must close one cycle before it delivers.
 - A replay that holds a reservation and then hits, joins or takes a result
-  releases the reserved walker in cycle 5.
+  releases the reserved walker no later than its walk answer.
 
 It leaves out the device-entry cache, context fetches and their replays
 (every device entry hits), request checks, PASID contexts, multi-level and

@@ -699,7 +699,12 @@ another RID waits for a walker. Walkers are given out by three rules:
   free together are reserved one at a time, each for the oldest eligible
   request left at that point.
 - A replay that holds a reservation starts that walker unless it joins a
-  walk or takes a result. Any other lookup starts a free walker in cycle 6
+  walk or takes a result. Whenever it does not start it, the walker is
+  freed, whatever the outcome: a TLB hit, a join, a result, a CONTAINED
+  answer, or an abort (translation off, a failed request check, or a
+  device-entry fault or miss on the replay's re-read). The walker is free
+  from the replay's cycle 6 when the replay makes no walk request, and from
+  its cycle 7 otherwise. Any other lookup starts a free walker in cycle 6
   only when, in its cycle 5, no walker was reserved in the cycle before, no
   walker was started for its RID in the cycle before, no eligible request
   waits, no other request is answered WAIT or sent back to waiting, and its
