@@ -69,6 +69,7 @@ int dead_below;
 
 wait_t waits[$];
 bit contain_allowed[bit [15:0]];
+bit te_racing;
 expect_t expected[$];
 beat_t beats[$];
 int stale_responses;
@@ -85,6 +86,7 @@ function automatic void board_reset();
   dead_below = 0;
   waits.delete();
   contain_allowed.delete();
+  te_racing = 1'b0;
   expected.delete();
   beats.delete();
   stale_responses = 0;
@@ -299,6 +301,13 @@ function automatic void board_response(int tag);
     contained = (e.kind == `SK_KIND_ATS) ? pred_no_access(`SK_PF_CONTAINED) :
         pred_abort(`SK_EVT_IO_PAGE_FAULT, `SK_PF_CONTAINED);
     preds.push_back(contained);
+    gens.push_back(-1);
+    entry_gens.push_back(-1);
+  end
+
+  // a request in flight while translation is switched off may be aborted
+  if (te_racing) begin
+    preds.push_back(pred_abort(4'd0, 8'h00));
     gens.push_back(-1);
     entry_gens.push_back(-1);
   end

@@ -337,6 +337,96 @@ task automatic test_walker_rid_limit();
   finish_test();
 endtask
 
+// reserved walkers whose replays are answered CONTAINED or aborted with
+// translation off, then traffic of other RIDs that needs every walker
+
+task automatic walker_rsv_other_traffic(int first_rid, int step);
+  int serials[$];
+  for (int r = first_rid; r < 8; r++)
+    for (int n = 0; n < 4; n++) begin
+      serials.push_back(next_serial());
+      read_page(16'(r), 0, 0, 64'(2 * (step + 4 * r + n)) * 64'h1000);
+    end
+  wait_responses();
+  foreach (serials[i])
+    if (!records[serials[i]].answered || records[serials[i]].status)
+      fail($sformatf("request %0d of another RID after the reserved replays: answered %0d status %0d",
+                     serials[i], records[serials[i]].answered, records[serials[i]].status));
+endtask
+
+task automatic test_walker_reserved_release();
+  bit [51:0] root;
+  bit [31:0] last;
+  int contained_rsv;
+  int released_rsv;
+  bit te_off;
+  bit watch;
+  start_block(16);
+  rc.check_enable = 0;
+  root = flat_table(8, 60);
+  for (int r = 0; r < 8; r++) read_page(r, 0, 0, 64'h0);
+  wait_idle();
+
+  watch = 1'b1;
+  te_off = 1'b0;
+  contained_rsv = 0;
+  released_rsv = 0;
+  fork
+    while (watch) begin
+      @(posedge clk);
+      if (dut.u_ptw.r6_valid_reg && dut.u_ptw.r6_rsv_reg &&
+          dut.u_ptw.wa_kind == `SK_WACK_CONTAINED)
+        contained_rsv++;
+      if (te_off && dut.u_ptw.wr_rsv_release) released_rsv++;
+    end
+  join_none
+
+  // RID 1 faults on every miss with more misses waiting than walkers
+  reg_write(`SK_REG_CONTAIN_THRESH, 2);
+  contain_allowed[1] = 1'b1;
+  mem_latency_min = 300;
+  mem_latency_max = 300;
+  for (int n = 0; n < 24; n++) read_page(1, 0, 0, 64'(2 * n + 1) * 64'h1000);
+  wait_responses();
+  reg_read(`SK_REG_CONTAIN_LAST, last);
+  if (last != {1'b1, 15'h0, 16'd1}) fail($sformatf("CONTAIN_LAST %h after the fault storm", last));
+  if (contained_rsv == 0) fail("no replay holding a reservation was answered CONTAINED");
+  mem_latency_min = 50;
+  mem_latency_max = 50;
+  walker_rsv_other_traffic(2, 20);
+  wait_idle();
+  reg_write(`SK_REG_CONTAIN_THRESH, 0);
+
+  // RID 3 waits behind eight walks of RID 2, and translation goes off as
+  // the walkers free
+  mem_latency_min = 400;
+  mem_latency_max = 400;
+  for (int n = 0; n < 8; n++) read_page(2, 0, 0, 64'(2 * (100 + n)) * 64'h1000);
+  wait_cycles(20);
+  for (int n = 0; n < 8; n++) read_page(3, 0, 0, 64'(2 * (120 + n)) * 64'h1000);
+  while (!dut.u_ptw.wf_valid) @(posedge clk);
+  te_racing = 1'b1;
+  reg_write(`SK_REG_CTRL, (1 << `SK_CTRL_CMD_EN) | (1 << `SK_CTRL_EVT_EN));
+  te_off = 1'b1;
+  wait_responses();
+  te_off = 1'b0;
+  reg_write(`SK_REG_CTRL, (1 << `SK_CTRL_TE) | (1 << `SK_CTRL_CMD_EN) | (1 << `SK_CTRL_EVT_EN));
+  te_racing = 1'b0;
+  if (released_rsv == 0) fail("no replay holding a reservation was aborted with translation off");
+  mem_latency_min = 50;
+  mem_latency_max = 50;
+  walker_rsv_other_traffic(4, 200);
+  wait_idle();
+  wait_cycles(100);
+  if (dut.u_ptw.w_rsv != '0) fail($sformatf("walkers %b still reserved", dut.u_ptw.w_rsv));
+  watch = 1'b0;
+  $display("FIGURE walker_reserved_release contained %0d, released with translation off %0d",
+           contained_rsv, released_rsv);
+  mem_latency_min = 50;
+  mem_latency_max = 300;
+  finish_test();
+endtask
+
 // reset with a command in flight, then the block again from its reset state
 
 task automatic test_reset_during_command();
