@@ -4,7 +4,7 @@
 function automatic void chain_levels(int code, ref int levels[$]);
   levels.delete();
   for (int shift = 28; shift >= 0; shift -= 4)
-    if (code[shift+:4] != 0 || levels.size() > 0) levels.push_back(code[shift+:4]);
+  if (code[shift+:4] != 0 || levels.size() > 0) levels.push_back(code[shift+:4]);
 endfunction
 
 function automatic bit [63:0] chain_va(int depth, int levels[$], bit skipped_bad);
@@ -12,21 +12,21 @@ function automatic bit [63:0] chain_va(int depth, int levels[$], bit skipped_bad
   int bad;
   va = '0;
   for (int level = 1; level <= depth; level++)
-    va |= 64'((level == 6) ? 1 + $urandom % 127 : 1 + $urandom % 511) << level_shift(level);
+  va |= 64'((level == 6) ? 1 + $urandom % 127 : 1 + $urandom % 511) << level_shift(level);
   va[11:0] = ($urandom % 512) * 8;
   bad = 0;
   for (int i = 0; i + 1 < levels.size(); i++)
-    for (int level = levels[i] - 1; level > levels[i+1]; level--) begin
-      va &= ~(64'h1ff << level_shift(level));
-      bad = level;
-    end
+  for (int level = levels[i] - 1; level > levels[i+1]; level--) begin
+    va &= ~(64'h1ff << level_shift(level));
+    bad = level;
+  end
   if (skipped_bad && bad > 0) va |= 64'h1 << level_shift(bad);
   return va;
 endfunction
 
 // writes the chain for va from root, through stage 2 for a nested stage 1
-function automatic void build_chain(bit nested, bit [51:0] s2_root, int s2_depth,
-                                   bit [51:0] root, bit [63:0] va, int levels[$], bit [51:0] pa);
+function automatic void build_chain(bit nested, bit [51:0] s2_root, int s2_depth, bit [51:0] root,
+                                    bit [63:0] va, int levels[$], bit [51:0] pa);
   bit [51:0] base;
   base = root;
   foreach (levels[i]) begin
@@ -121,8 +121,7 @@ task automatic test_level_skip_early_exit();
     begin
       walk_t s1;
       s1 = walk_stage(0, 1, root, cases[c][0], va, s2_root, 5);
-      if (!s1.fault && !s1.hw_error)
-        map4k(s2_root, 5, {12'h0, s1.pa}, random_pa());
+      if (!s1.fault && !s1.hw_error) map4k(s2_root, 5, {12'h0, s1.pa}, random_pa());
     end
 
     if (cases[c][4]) va[50] = 1'b1;
@@ -267,15 +266,15 @@ task automatic test_fence_epoch_full();
     stores = waits.size();
     wait_cycles(3000);
     foreach (waits[i])
-      if (waits[i].done && i >= stores - (round == 2 ? 2 : 1))
-        fail($sformatf("completion wait %0d stored with every release held", i));
-    $display("FIGURE fence_epoch_full round %0d: %0d of 6 ats invalidations out while held",
-             round, harness.rc.atsi_log.size() - first_atsi);
+    if (waits[i].done && i >= stores - (round == 2 ? 2 : 1))
+      fail($sformatf("completion wait %0d stored with every release held", i));
+    $display("FIGURE fence_epoch_full round %0d: %0d of 6 ats invalidations out while held", round,
+             harness.rc.atsi_log.size() - first_atsi);
     release_hold <= 1'b0;
     wait_completions();
     if (harness.rc.atsi_log.size() - first_atsi != 6)
-      fail($sformatf("%0d ats invalidations presented, 6 expected",
-                     harness.rc.atsi_log.size() - first_atsi));
+      fail($sformatf(
+           "%0d ats invalidations presented, 6 expected", harness.rc.atsi_log.size() - first_atsi));
     wait_idle();
   end
   mem_latency_min = 50;
@@ -324,12 +323,17 @@ task automatic test_walker_rid_limit();
     read_page(6, 0, 0, 64'(2 * step + 2) * 64'h1000);
     step += 3;
     wait_responses();
-    held_read = first_table_read(records[held].accept, root + 52'(va_index(records[held].va, 1) * 8));
-    other_read = first_table_read(records[other].accept,
-                                  root + 52'(va_index(records[other].va, 1) * 8));
+    held_read =
+        first_table_read(records[held].accept, root + 52'(va_index(records[held].va, 1) * 8));
+    other_read =
+        first_table_read(records[other].accept, root + 52'(va_index(records[other].va, 1) * 8));
     if (other_read < 0 || held_read < 0 || other_read > held_read)
-      fail($sformatf("round %0d: the fifth miss of RID 1 read at %0d, the miss of RID 6 at %0d",
-                     round, held_read, other_read));
+      fail($sformatf(
+           "round %0d: the fifth miss of RID 1 read at %0d, the miss of RID 6 at %0d",
+           round,
+           held_read,
+           other_read
+           ));
     wait_idle();
   end
   mem_latency_min = 50;
@@ -350,8 +354,12 @@ task automatic walker_rsv_other_traffic(int first_rid, int step);
   wait_responses();
   foreach (serials[i])
     if (!records[serials[i]].answered || records[serials[i]].status)
-      fail($sformatf("request %0d of another RID after the reserved replays: answered %0d status %0d",
-                     serials[i], records[serials[i]].answered, records[serials[i]].status));
+      fail($sformatf(
+           "request %0d of another RID after the reserved replays: answered %0d status %0d",
+           serials[i],
+           records[serials[i]].answered,
+           records[serials[i]].status
+           ));
 endtask
 
 task automatic test_walker_reserved_release();
@@ -362,7 +370,7 @@ task automatic test_walker_reserved_release();
   bit te_off;
   bit watch;
   start_block(16);
-  rc.check_enable = 0;
+  harness.rc.check_enable = 0;
   root = flat_table(8, 60);
   for (int r = 0; r < 8; r++) read_page(r, 0, 0, 64'h0);
   wait_idle();
@@ -374,10 +382,10 @@ task automatic test_walker_reserved_release();
   fork
     while (watch) begin
       @(posedge clk);
-      if (dut.u_ptw.r6_valid_reg && dut.u_ptw.r6_rsv_reg &&
-          dut.u_ptw.wa_kind == `SK_WACK_CONTAINED)
+      if (harness.dut.u_ptw.r6_valid_reg && harness.dut.u_ptw.r6_rsv_reg &&
+          harness.dut.u_ptw.wa_kind == `SK_WACK_CONTAINED)
         contained_rsv++;
-      if (te_off && dut.u_ptw.wr_rsv_release) released_rsv++;
+      if (te_off && harness.dut.u_ptw.wr_rsv_release) released_rsv++;
     end
   join_none
 
@@ -404,7 +412,7 @@ task automatic test_walker_reserved_release();
   for (int n = 0; n < 8; n++) read_page(2, 0, 0, 64'(2 * (100 + n)) * 64'h1000);
   wait_cycles(20);
   for (int n = 0; n < 8; n++) read_page(3, 0, 0, 64'(2 * (120 + n)) * 64'h1000);
-  while (!dut.u_ptw.wf_valid) @(posedge clk);
+  while (!harness.dut.u_ptw.wf_valid) @(posedge clk);
   te_racing = 1'b1;
   reg_write(`SK_REG_CTRL, (1 << `SK_CTRL_CMD_EN) | (1 << `SK_CTRL_EVT_EN));
   te_off = 1'b1;
@@ -418,7 +426,8 @@ task automatic test_walker_reserved_release();
   walker_rsv_other_traffic(4, 200);
   wait_idle();
   wait_cycles(100);
-  if (dut.u_ptw.w_rsv != '0) fail($sformatf("walkers %b still reserved", dut.u_ptw.w_rsv));
+  if (harness.dut.u_ptw.w_rsv != '0)
+    fail($sformatf("walkers %b still reserved", harness.dut.u_ptw.w_rsv));
   watch = 1'b0;
   $display("FIGURE walker_reserved_release contained %0d, released with translation off %0d",
            contained_rsv, released_rsv);
@@ -445,7 +454,7 @@ task automatic test_reset_during_command();
 
   foreach (delays[i]) begin
     bit [127:0] commands[$];
-    bit [31:0] value;
+    bit [ 31:0] value;
     mem_latency_min = 200;
     mem_latency_max = 200;
     commands.push_back(cmd_inv_pages(17, 1, 0, 0, 0, pages[0], 12));
