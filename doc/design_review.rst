@@ -184,3 +184,31 @@ it, and the four-walker limit per requester, rows B1 and B2.
      - Every slot carries its own capped mark, so every RID at its limit is
        passed over.
      - race ``walker_contention_random``, assertion ``a_walker_limit``
+   * - later C1
+     - Walker limit: after a reservation in cycle R, the capped marks used
+       in R+2 could be read as built from owner bits written only at the
+       end of R+1, which would give a RID a fifth walker while another RID
+       waits.
+     - medium
+     - No fault. The marks built in R+1 take the owners with R's reservation
+       already folded in, and a start answered in cycle 6 is counted from
+       cycle 8. The architecture states both.
+     - unit ``req`` assertion ``a_capped_exact``, race ``walker_rid_limit``
+   * - later C2
+     - A reserved walker whose replay is answered CONTAINED or aborted in
+       cycle 3 would never be freed, and eight such replays would leave
+       every later miss waiting.
+     - low
+     - No fault. A replay that makes no walk request releases the walker in
+       cycle 5, and the walker unit frees it on any answer but START. The
+       rule is now in the interface specification.
+     - race ``walker_reserved_release``, assertions ``a_rsv_answer_ends``
+       and ``a_rsv_bounded``
+   * - later C3
+     - The inputs of the walker count were unclear: the hold after delivery,
+       and the source of the three-walker mark of a start.
+     - low
+     - No fault. ``walker_held`` is high in every state but free, and a
+       second set of registered marks flags RIDs at three walkers. Both are
+       now in the architecture.
+     - assertions ``a_held`` and ``a_start_ok_extra``

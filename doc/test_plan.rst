@@ -436,6 +436,12 @@ watchdog like every other test.
        of an outstanding request from the model's table lines for that
        request, and limit windows that the ports cannot settle are skipped
        and counted.
+   * - ``walker_reserved_release``
+     - race
+     - A RID is contained while its waiting misses hold reservations, then
+       translation is switched off while reserved replays are in flight,
+       each followed by misses of other RIDs. Every request is answered, the
+       other RIDs' misses translate, and no walker is left reserved.
    * - ``walk_cache_domain_invalidate``
      - sys
      - Stage-1 and stage-2 invalidate pages of one of two nested domains
