@@ -197,6 +197,9 @@ module sk_cmd_fetch_sva (
     input logic       rst_n,
     input logic [3:0] count_reg,
     input logic [3:0] reserve_reg,
+    input logic [3:0] reserve_waiting,
+    input logic       beat,
+    input logic       mr_last,
     input logic       cmd_pop,
     input logic       cmd_valid,
     input logic       run
@@ -209,6 +212,10 @@ module sk_cmd_fetch_sva (
   assert property (@(posedge clk) disable iff (!rst_n) cmd_pop |-> cmd_valid && run);
   a_flush :
   assert property (@(posedge clk) disable iff (!rst_n) !run |=> count_reg == 4'd0);
+
+  // every beat, early last beats included, belongs to a burst that holds a reservation
+  a_beat_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) beat |-> reserve_reg > reserve_waiting);
 
   c_buffer_full :
   cover property (@(posedge clk) count_reg == 4'd8);

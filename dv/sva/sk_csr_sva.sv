@@ -272,33 +272,45 @@ module sk_csr_sva (
       ptw_out <= PtwCap && ctx_out <= CtxCap && cmd_rd_out <= CmdCap &&
       cmd_wr_out <= CmdCap && evt_out <= EvtCap);
 
-  // bursts outstanding on each id, from the address handshake on the port to the last
-  // beat or the write response
+  // beats left on each read id and write bursts outstanding on each write id, from the
+  // address handshake on the port to the last beat or the write response
   localparam int Ids = 1 << `SK_AXI_ID_W;
 
-  int rd_open[Ids];
+  int rd_left[Ids];
   int wr_open[Ids];
 
-  wire r_expected = rd_open[m_axi_rid] != 0;
+  wire r_expected = rd_left[m_axi_rid] != 0;
+  wire r_due = rd_left[m_axi_rid] == 1;
   wire b_expected = wr_open[m_axi_bid] != 0;
   wire r_taken = m_axi_rvalid && m_axi_rready;
   wire b_taken = m_axi_bvalid && m_axi_bready;
+  wire r_misplaced = r_taken && r_expected && (m_axi_rlast != r_due);
+  wire [1:0] r_error = m_axi_rresp == `SK_AXI_RESP_DECERR ? `SK_AXI_RESP_DECERR :
+      `SK_AXI_RESP_SLVERR;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int i = 0; i < Ids; i++) begin
-        rd_open[i] <= 0;
+        rd_left[i] <= 0;
         wr_open[i] <= 0;
       end
     end else begin
       for (int i = 0; i < Ids; i++) begin
-        rd_open[i] <= rd_open[i] + int'(m_axi_arvalid && m_axi_arready && m_axi_arid == i) -
-            int'(r_taken && r_expected && m_axi_rlast && m_axi_rid == i);
+        if (m_axi_arvalid && m_axi_arready && m_axi_arid == i) begin
+          rd_left[i] <= int'(m_axi_arlen) + 1;
+        end else if (r_taken && r_expected && m_axi_rid == i) begin
+          rd_left[i] <= m_axi_rlast ? 0 : rd_left[i] - 1;
+        end
         wr_open[i] <= wr_open[i] + int'(m_axi_awvalid && m_axi_awready && m_axi_awid == i) -
             int'(b_taken && b_expected && m_axi_bid == i);
       end
     end
   end
+
+  // every read id carries one burst at a time, so its beats can be counted
+  a_read_one_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && m_axi_arready |-> rd_left[m_axi_arid] == 0);
 
   // a beat or response of an id with nothing outstanding is dropped and only marks the status
   a_read_dropped :
@@ -309,15 +321,22 @@ module sk_csr_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       b_taken && !b_expected |=> !mb_valid && st_axi_unexpected);
 
+  // a missing or early rlast ends the burst as an error and marks the status
+  a_read_misplaced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_misplaced |=> mr_valid && mr_last && mr_resp == $past(
+      r_error
+  ) && st_axi_unexpected);
+
   a_unexpected_cause :
   assert property (@(posedge clk) disable iff (!rst_n) st_axi_unexpected |-> $past(
-      r_taken && !r_expected || b_taken && !b_expected
+      r_taken && !r_expected || r_misplaced || b_taken && !b_expected
   ));
 
   // the others are passed on unchanged
   a_read_broadcast :
   assert property (@(posedge clk) disable iff (!rst_n)
-      r_taken && r_expected |=> mr_valid && mr_id == $past(
+      r_taken && r_expected && !r_misplaced |=> mr_valid && mr_id == $past(
       m_axi_rid
   ) && mr_data == $past(
       m_axi_rdata
@@ -325,6 +344,14 @@ module sk_csr_sva (
       m_axi_rresp
   ) && mr_last == $past(
       m_axi_rlast
+  ));
+
+  a_read_misplaced_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_misplaced |=> mr_id == $past(
+      m_axi_rid
+  ) && mr_data == $past(
+      m_axi_rdata
   ));
 
   a_write_broadcast :
@@ -345,6 +372,10 @@ module sk_csr_sva (
   cover property (@(posedge clk) r_taken && !r_expected);
   c_write_dropped :
   cover property (@(posedge clk) b_taken && !b_expected);
+  c_read_last_missing :
+  cover property (@(posedge clk) r_misplaced && !m_axi_rlast);
+  c_read_last_early :
+  cover property (@(posedge clk) r_misplaced && m_axi_rlast);
 
 endmodule
 

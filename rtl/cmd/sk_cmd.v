@@ -78,8 +78,8 @@ module sk_cmd (
   localparam OFF_PAD = `SK_VA_W - `SK_RING_OFF_W;
   localparam ENTRY_SHIFT = 4;
 
-  // okay and exclusive okay are not told apart, and bursts end by count
-  wire unused = &{1'b0, mr_last, mr_resp[0], mb_resp[0], cfg_cmd_head[ENTRY_SHIFT-1:0], cfg_cmd_tail[ENTRY_SHIFT-1:0]};
+  // okay and exclusive okay are not told apart
+  wire unused = &{1'b0, mr_resp[0], mb_resp[0], cfg_cmd_head[ENTRY_SHIFT-1:0], cfg_cmd_tail[ENTRY_SHIFT-1:0]};
 
   wire run;
   wire exec_active;
@@ -135,7 +135,8 @@ module sk_cmd (
       .mr_valid       (mr_valid),
       .mr_id          (mr_id),
       .mr_data        (mr_data),
-      .mr_error       (mr_resp[1])
+      .mr_error       (mr_resp[1]),
+      .mr_last        (mr_last)
   );
 
   sk_cmd_exec u_exec (

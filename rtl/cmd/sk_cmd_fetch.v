@@ -28,7 +28,8 @@ module sk_cmd_fetch #(
     input  wire                                  mr_valid,
     input  wire [              `SK_AXI_ID_W-1:0] mr_id,
     input  wire [            `SK_AXI_DATA_W-1:0] mr_data,
-    input  wire                                  mr_error
+    input  wire                                  mr_error,
+    input  wire                                  mr_last
 );
 
   localparam ENT_W = `SK_RING_OFF_W - ENTRY_SHIFT;
@@ -66,6 +67,7 @@ module sk_cmd_fetch #(
 
   // read request
   reg ar_valid_reg;
+  reg burst_open_reg;
   reg [`SK_AXI_ADDR_W-1:0] ar_addr_reg;
   reg [1:0] ar_len_reg;
 
@@ -101,8 +103,14 @@ module sk_cmd_fetch #(
   wire [`SK_AXI_ADDR_W-1:0] issue_addr = {page, fetch_reg[PAGE_ENT_W-1:0], {ENTRY_SHIFT{1'b0}}};
   wire [ENT_W-1:0] fetch_next = (fetch_reg + {{(ENT_W - BURST_W) {1'b0}}, span}) & ent_mask;
 
+  // A last beat ends its burst even when it comes early, because the memory port cuts
+  // such a burst short with an error. The next request is held back until then, so
+  // only a request still waiting for its address handshake keeps beats reserved.
   wire [CNT_W-1:0] reserve_add = issue ? {1'b0, plan_span_reg} : {CNT_W{1'b0}};
-  wire [CNT_W-1:0] reserve_next = reserve_reg + reserve_add - {{(CNT_W - 1) {1'b0}}, beat};
+  wire [CNT_W-1:0] reserve_waiting = ar_valid_reg ? {{(CNT_W - 2) {1'b0}}, ar_len_reg} + 1'b1 :
+      {CNT_W{1'b0}};
+  wire [CNT_W-1:0] reserve_next = (beat && mr_last) ? reserve_add + reserve_waiting :
+      reserve_reg + reserve_add - {{(CNT_W - 1) {1'b0}}, beat};
 
   // head
   always @(posedge clk) begin
@@ -133,16 +141,20 @@ module sk_cmd_fetch #(
   // fetch pointer and read request
   always @(posedge clk) begin
     if (!rst_n) begin
-      fetch_reg    <= {ENT_W{1'b0}};
-      ar_valid_reg <= 1'b0;
-      ar_addr_reg  <= {`SK_AXI_ADDR_W{1'b0}};
-      ar_len_reg   <= 2'd0;
-      reserve_reg  <= {CNT_W{1'b0}};
-      drop_reg     <= 1'b0;
+      fetch_reg      <= {ENT_W{1'b0}};
+      ar_valid_reg   <= 1'b0;
+      burst_open_reg <= 1'b0;
+      ar_addr_reg    <= {`SK_AXI_ADDR_W{1'b0}};
+      ar_len_reg     <= 2'd0;
+      reserve_reg    <= {CNT_W{1'b0}};
+      drop_reg       <= 1'b0;
     end else begin
       reserve_reg <= reserve_next;
-      if (ar_valid_reg && m_ar_ready) begin
-        ar_valid_reg <= 1'b0;
+      if (m_ar_valid && m_ar_ready) begin
+        ar_valid_reg   <= 1'b0;
+        burst_open_reg <= 1'b1;
+      end else if (beat && mr_last) begin
+        burst_open_reg <= 1'b0;
       end
       if (head_load) begin
         fetch_reg <= head_entry & ent_mask;
@@ -196,7 +208,7 @@ module sk_cmd_fetch #(
   assign cmd_data   = slot_reg[rd_ptr_reg][`SK_CMD_W-1:0];
   assign cmd_error  = slot_reg[rd_ptr_reg][`SK_CMD_W];
   assign pending    = (count_reg != {CNT_W{1'b0}}) || (reserve_reg != {CNT_W{1'b0}});
-  assign m_ar_valid = ar_valid_reg && rst_n;
+  assign m_ar_valid = ar_valid_reg && !burst_open_reg && rst_n;
   assign m_ar_id    = `SK_AXI_ID_CMD_RD;
   assign m_ar_addr  = ar_addr_reg;
   assign m_ar_len   = ar_len_reg;

@@ -127,10 +127,17 @@ module sk_csr_axi (
 
   // a beat or response is passed on only when its id has a burst outstanding
   wire [           IDS-1:0] rd_open;
+  wire [           IDS-1:0] rd_last_due;
   wire [           IDS-1:0] wr_open;
   wire                      r_take = r_beat && rd_open[m_axi_rid];
   wire                      b_take = b_beat && wr_open[m_axi_bid];
   reg                       unexpected_reg;
+
+  // a missing or early rlast ends the burst at the beat where its length says or
+  // where rlast came, as an error of that read
+  wire                      r_due = rd_last_due[m_axi_rid];
+  wire                      r_misplaced = r_take && (m_axi_rlast != r_due);
+  wire [               1:0] r_resp = r_misplaced ? {1'b1, &m_axi_rresp} : m_axi_rresp;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -145,11 +152,11 @@ module sk_csr_axi (
     end else begin
       mr_valid_reg   <= r_take;
       mb_valid_reg   <= b_take;
-      unexpected_reg <= (r_beat && !r_take) || (b_beat && !b_take);
+      unexpected_reg <= (r_beat && !r_take) || r_misplaced || (b_beat && !b_take);
       if (r_take) begin
         mr_id_reg   <= m_axi_rid;
-        mr_resp_reg <= m_axi_rresp;
-        mr_last_reg <= m_axi_rlast;
+        mr_resp_reg <= r_resp;
+        mr_last_reg <= m_axi_rlast || r_due;
       end
       if (b_take) begin
         mb_id_reg   <= m_axi_bid;
@@ -176,26 +183,26 @@ module sk_csr_axi (
   assign st_unexpected = unexpected_reg;
 
   // bursts outstanding per id, from the address handshake on the port to the last
-  // beat or the write response
+  // beat or the write response. Every id has one direction, so a read beat on a write
+  // id or a write response on a read id is never expected.
   wire ar_taken = m_axi_arvalid && m_axi_arready;
   wire aw_taken = m_axi_awvalid && m_axi_awready;
-  wire r_done = r_take && m_axi_rlast;
 
   genvar id;
   generate
     for (id = 0; id < IDS; id = id + 1) begin : g_open
       if (id <= `SK_AXI_ID_CMD_RD) begin : g_read
-        localparam CAP = (id < `SK_AXI_ID_CTX_BASE) ? PTW_CAP :
-            (id < `SK_AXI_ID_CMD_RD) ? CTX_CAP : CMD_RD_CAP;
-
-        sk_csr_open #(
-            .CAP(CAP)
-        ) u_open (
-            .clk   (clk),
-            .rst_n (rst_n),
-            .issue (ar_taken && (m_axi_arid == id)),
-            .retire(r_done && (m_axi_rid == id)),
-            .open  (rd_open[id])
+        sk_csr_burst #(
+            .LEN_W(LEN_W)
+        ) u_burst (
+            .clk     (clk),
+            .rst_n   (rst_n),
+            .issue   (ar_taken && (m_axi_arid == id)),
+            .len     (m_axi_arlen[LEN_W-1:0]),
+            .beat    (r_beat && (m_axi_rid == id)),
+            .last    (m_axi_rlast),
+            .open    (rd_open[id]),
+            .last_due(rd_last_due[id])
         );
 
         assign wr_open[id] = 1'b0;
@@ -212,7 +219,8 @@ module sk_csr_axi (
             .open  (wr_open[id])
         );
 
-        assign rd_open[id] = 1'b0;
+        assign rd_open[id]     = 1'b0;
+        assign rd_last_due[id] = 1'b1;
       end
     end
   endgenerate

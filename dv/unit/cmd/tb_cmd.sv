@@ -38,6 +38,7 @@ module tb_cmd;
     longint due;
     logic [127:0] data;
     logic [1:0] resp;
+    logic last;
   } beat_t;
 
   typedef struct {
@@ -934,7 +935,8 @@ module tb_cmd;
                ));
         for (int b = 0; b <= m_ar_len; b++) begin
           read_q.push_back('{due, mem.exists(line + b) ? mem[line+b] : '0,
-                           err_line.exists(line + b) ? `SK_AXI_RESP_SLVERR : `SK_AXI_RESP_OKAY});
+                           err_line.exists(line + b) ? `SK_AXI_RESP_SLVERR : `SK_AXI_RESP_OKAY,
+                           b == m_ar_len});
         end
       end
 
@@ -994,7 +996,7 @@ module tb_cmd;
         mr_id = `SK_AXI_ID_CMD_RD;
         mr_data = b.data;
         mr_resp = b.resp;
-        mr_last = 1'b0;
+        mr_last = b.last;
       end else if (chance(noise)) begin
         mr_valid = 1'b1;
         mr_id = 4'($urandom_range(0, 11));

@@ -739,6 +739,9 @@ module tb_csr;
 
   req_t issued_q[Sources][$];
 
+  // a read id carries one burst at a time, from the request to its last beat
+  bit rd_id_busy[Ids];
+
   function automatic int source_of_read(input logic [3:0] id);
     if (id < 8) return SrcPtw;
     if (id < 12) return SrcCtx;
@@ -752,19 +755,34 @@ module tb_csr;
     return -1;
   endfunction
 
-  task automatic new_request(input int s);
-    case (s)
-      SrcPtw:   src_id[s] = 4'($urandom_range(0, 7));
-      SrcCtx:   src_id[s] = 4'($urandom_range(8, 11));
-      SrcCmdRd: src_id[s] = 4'd12;
-      SrcCmdWr: src_id[s] = 4'd13;
-      default:  src_id[s] = 4'($urandom_range(14, 15));
-    endcase
+  function automatic int free_read_id(input int first, input int last);
+    int ids[$];
+    for (int i = first; i <= last; i++) if (!rd_id_busy[i]) ids.push_back(i);
+    if (ids.size() == 0) return -1;
+    return ids[$urandom_range(0, ids.size()-1)];
+  endfunction
+
+  task automatic request(input int s, input int id, input logic [1:0] len);
+    src_id[s]    = 4'(id);
     src_addr[s]  = {$urandom(), 20'($urandom())} & ~52'hF;
-    src_len[s]   = (s == SrcPtw) ? 2'd0 : 2'($urandom());
+    src_len[s]   = len;
     src_data[s]  = {$urandom(), $urandom(), $urandom(), $urandom()};
     src_strb[s]  = 16'($urandom());
     src_valid[s] = 1'b1;
+    if (s < ReadSources) rd_id_busy[id] = 1'b1;
+  endtask
+
+  task automatic new_request(input int s);
+    int id;
+    case (s)
+      SrcPtw:   id = free_read_id(0, 7);
+      SrcCtx:   id = free_read_id(8, 11);
+      SrcCmdRd: id = free_read_id(12, 12);
+      SrcCmdWr: id = 13;
+      default:  id = $urandom_range(14, 15);
+    endcase
+    if (id < 0) return;
+    request(s, id, (s == SrcPtw) ? 2'd0 : 2'($urandom()));
   endtask
 
   initial begin
@@ -813,6 +831,17 @@ module tb_csr;
 
   int stray_pct = 0;
   stray_t stray_q[$];
+
+  // read beats whose rlast is inverted, queued by a test as id and beat or drawn at random
+  typedef struct {
+    int id;
+    int beat;
+  } last_fault_t;
+
+  int last_fault_pct = 0;
+  last_fault_t last_fault_q[$];
+  int last_missing = 0;
+  int last_early = 0;
   bit r_stray = 1'b0;
   bit b_stray = 1'b0;
   int strays_read = 0;
@@ -820,6 +849,7 @@ module tb_csr;
 
   typedef struct {
     int beats;
+    int sent;
     longint ready_at;
   } rd_pend_t;
 
@@ -885,6 +915,16 @@ module tb_csr;
     return 1;
   endfunction
 
+  function automatic bit flip_last(input int id, input int beat);
+    foreach (last_fault_q[i]) begin
+      if (last_fault_q[i].id == id && last_fault_q[i].beat == beat) begin
+        last_fault_q.delete(i);
+        return 1;
+      end
+    end
+    return $urandom_range(1, 100) <= last_fault_pct;
+  endfunction
+
   // memory drives at the negative edge and holds valid until the handshake
   int r_taken = 0;
   int r_taken_seen = 0;
@@ -928,6 +968,7 @@ module tb_csr;
           rdata = {$urandom(), $urandom(), $urandom(), $urandom()};
           rresp = random_resp();
           rlast = (rd_pend[pick][0].beats == 1);
+          if (flip_last(pick, rd_pend[pick][0].sent)) rlast = !rlast;
         end
       end
 
@@ -975,7 +1016,10 @@ module tb_csr;
       passed_over[s] = 0;
       waiting_since[s] = -1;
     end
-    for (int i = 0; i < Ids; i++) rd_pend[i].delete();
+    for (int i = 0; i < Ids; i++) begin
+      rd_pend[i].delete();
+      rd_id_busy[i] = 1'b0;
+    end
     b_pend.delete();
     aw_id_q.delete();
     w_expect_q.delete();
@@ -1007,6 +1051,7 @@ module tb_csr;
     beat_t bt;
     rd_pend_t rp;
     wr_pend_t wp;
+    bit last_due;
 
     if (!rst_n) begin
       monitor_reset();
@@ -1079,6 +1124,7 @@ module tb_csr;
           expect_eq("arsize", arsize, 3'd4);
           expect_eq("arburst", arburst, 2'b01);
           rp.beats = r.len + 1;
+          rp.sent = 0;
           rp.ready_at = cycle + $urandom_range(lat_min, lat_max);
           rd_pend[arid].push_back(rp);
         end
@@ -1123,13 +1169,24 @@ module tb_csr;
         m_unexp  = 1'b1;
         r_taken++;
       end else if (rvalid && rready) begin
-        bt.id   = rid;
+        // the burst ends at the beat its length gives or at an early rlast, and a
+        // misplaced rlast turns the beat into an error
+        last_due = (rd_pend[rid][0].beats == 1);
+        bt.id = rid;
         bt.data = rdata;
         bt.resp = rresp;
-        bt.last = rlast;
+        bt.last = rlast || last_due;
+        if (rlast != last_due) begin
+          bt.resp = (rresp == `SK_AXI_RESP_DECERR) ? `SK_AXI_RESP_DECERR : `SK_AXI_RESP_SLVERR;
+          if (rlast) last_early++;
+          else last_missing++;
+          stray_at = cycle;
+          m_unexp  = 1'b1;
+        end
         mr_expect_q.push_back(bt);
         rd_pend[rid][0].beats--;
-        if (rd_pend[rid][0].beats == 0) void'(rd_pend[rid].pop_front());
+        rd_pend[rid][0].sent++;
+        if (bt.last) void'(rd_pend[rid].pop_front());
         r_taken++;
       end
       if (bvalid && bready && b_stray) begin
@@ -1165,6 +1222,7 @@ module tb_csr;
           if (mr_last) begin
             s = source_of_read(mr_id);
             if (s >= 0) src_out[s]--;
+            rd_id_busy[mr_id] = 1'b0;
           end
         end
       end
@@ -1247,6 +1305,98 @@ module tb_csr;
     apb_read(`SK_REG_STATUS);
   endtask
 
+  task automatic expect_unexpected(input string what);
+    repeat (StrayDelay) @(negedge clk);
+    checks++;
+    if (!m_unexp) fail({what, ": the model holds no unexpected response"});
+    apb_read(`SK_REG_STATUS);
+    apb_write(`SK_REG_STATUS, 32'h0000_0010);
+    apb_read(`SK_REG_STATUS);
+  endtask
+
+  // Wrong-direction responses while the id has a transfer outstanding the other way.
+  // The stray is sent while the real response is still 40 cycles away, and the real
+  // one must then complete the transfer and return its credit.
+  task automatic test_wrong_direction();
+    int taken;
+    lat_min = 40;
+    lat_max = 40;
+
+    // read beat on the completion-wait store id
+    request(SrcCmdWr, 13, 2'd0);
+    while (b_pend.size() == 0) @(negedge clk);
+    taken = strays_read;
+    inject_stray(1'b1, 13, 1'b1);
+    expect_eq("read beat on id 13 dropped", strays_read, taken + 1);
+    expect_eq("store response still due", b_pend.size(), 1);
+    expect_unexpected("read beat on id 13");
+    drain();
+
+    // write response on a walker id
+    request(SrcPtw, 3, 2'd0);
+    while (rd_pend[3].size() == 0) @(negedge clk);
+    taken = strays_write;
+    inject_stray(1'b0, 3);
+    expect_eq("write response on id 3 dropped", strays_write, taken + 1);
+    expect_eq("walker read still due", rd_pend[3].size(), 1);
+    expect_unexpected("write response on id 3");
+    drain();
+
+    // both at once, on the command fetch and event ids
+    request(SrcCmdRd, 12, 2'd3);
+    request(SrcEvt, 14, 2'd0);
+    while (rd_pend[12].size() == 0 || b_pend.size() == 0) @(negedge clk);
+    stray_q.push_back('{1'b0, 4'd12, 1'b1});
+    stray_q.push_back('{1'b1, 4'd14, 1'b1});
+    while (stray_q.size() != 0) @(negedge clk);
+    expect_unexpected("write response on id 12 and read beat on id 14");
+    drain();
+
+    lat_min = 1;
+    lat_max = 8;
+  endtask
+
+  // Bursts whose rlast is missing or early. Each ends where its length or the early
+  // rlast puts the end, as an error, and returns its credit.
+  task automatic test_misplaced_last();
+    int missing;
+    int early;
+    missing = last_missing;
+    early = last_early;
+
+    // missing on every walker at once, which held all eight walker credits before
+    for (int id = 0; id < 8; id++) begin
+      last_fault_q.push_back('{id, 0});
+      request(SrcPtw, id, 2'd0);
+      while (src_valid[SrcPtw]) @(negedge clk);
+    end
+    drain();
+    expect_unexpected("walker beats without rlast");
+    expect_eq("walker reads without rlast", last_missing, missing + 8);
+    for (int id = 0; id < 8; id++) begin
+      request(SrcPtw, id, 2'd0);
+      while (src_valid[SrcPtw]) @(negedge clk);
+    end
+    drain();
+
+    // missing on the second beat of a device entry, early on the first of a command read
+    last_fault_q.push_back('{9, 1});
+    request(SrcCtx, 9, 2'd1);
+    drain();
+    expect_unexpected("device entry without rlast");
+    last_fault_q.push_back('{12, 0});
+    request(SrcCmdRd, 12, 2'd3);
+    drain();
+    expect_unexpected("command read with an early rlast");
+    last_fault_q.push_back('{12, 2});
+    request(SrcCmdRd, 12, 2'd3);
+    drain();
+    expect_unexpected("command read with rlast on its third beat");
+    expect_eq("bursts without rlast", last_missing, missing + 9);
+    expect_eq("bursts with an early rlast", last_early, early + 2);
+    expect_eq("faults left unused", last_fault_q.size(), 0);
+  endtask
+
   // traffic phases
 
   task automatic set_rates(input int ptw, input int ctx, input int cmd_rd, input int cmd_wr,
@@ -1315,10 +1465,13 @@ module tb_csr;
     test_side_effects();
     test_slverr();
     test_stray_responses();
+    test_wrong_direction();
+    test_misplaced_last();
     $display("tb_csr: register tests done, %0d checks", checks);
 
-    // light traffic with register accesses and stray responses beside it
+    // light traffic with register accesses, stray responses and misplaced rlast beside it
     stray_pct = 3;
+    last_fault_pct = 2;
     set_rates(30, 20, 10, 10, 10);
     fork
       run_traffic(3000);
@@ -1359,6 +1512,7 @@ module tb_csr;
     join
     drain();
     stray_pct = 0;
+    last_fault_pct = 0;
 
     // fast memory, no stalls
     lat_min   = 0;
@@ -1395,6 +1549,9 @@ module tb_csr;
     $display("tb_csr: %0d stray read beats and %0d stray write responses dropped", strays_read,
              strays_write);
     expect_eq("stray responses under traffic", strays_read > 40 && strays_write > 40, 1'b1);
+    $display("tb_csr: %0d bursts without rlast and %0d with an early rlast", last_missing,
+             last_early);
+    expect_eq("misplaced rlast under traffic", last_missing > 20 && last_early > 20, 1'b1);
     $display("tb_csr: %0d checks, %0d errors", checks, errors);
     if (errors == 0) $display("1 passed, 0 failed");
     else $display("0 passed, 1 failed");
