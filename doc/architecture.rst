@@ -49,7 +49,8 @@ Units
      - Event queue, ring pointers, interrupt state.
    * - ``sk_csr``
      - APB4 registers and the AXI4 arbiter with per-source credits.
-     - Registers, credits, outstanding bursts per AXI ID, skid buffers.
+     - Registers, credits, beats left per read ID, writes outstanding per
+       write ID, skid buffers.
 
 Shared widths, entry layouts, opcodes, event codes and register offsets are
 defined once in ``rtl/sk_defs.vh``. Units talk through the valid/ready and
@@ -499,15 +500,27 @@ are always high. Write data is offered only after its address has been
 accepted. Address and data channels pass through skid buffers so that every
 AXI output is a flop.
 
-``sk_csr`` also counts the bursts outstanding on each AXI ID, from the address
-handshake on ``m_axi`` to the last read beat or the write response, each count
-as wide as its source's credits need. A read beat or write response whose ID
-has nothing outstanding breaks the protocol. It is taken, since ``rready`` and
-``bready`` stay high, but it is not broadcast and returns no credit, so no
-source sees it and no credit count can underflow. It sets
-``STATUS.AXI_UNEXPECTED`` through a registered pulse. The check selects the
-count of the incoming ID ahead of the response registers, so the broadcast
-keeps its one-cycle delay.
+``sk_csr`` also tracks each AXI ID from the address handshake on ``m_axi``.
+A read ID holds the beats left of its one burst, and a write ID counts its
+writes outstanding, as wide as its source's credits need. A read beat on an
+ID with no read outstanding, or a write response on an ID with no write
+outstanding, is unexpected. Each ID serves one direction, so a response in
+the other direction is always unexpected. Such a beat or response is taken,
+since ``rready`` and ``bready`` stay high, but it is not broadcast and
+returns no credit. No source sees it and no credit count can underflow.
+
+A read beat whose ``rlast`` disagrees with the beats left is broadcast as the
+last beat of its read with SLVERR, or with DECERR when it carries DECERR.
+The source ends the read as an error and its credit returns, even when the
+memory leaves ``rlast`` low. ``sk_cmd`` counts command beats itself, so it
+holds its next read request until the last beat of the one before and then
+releases whatever buffer space a short burst left reserved. The port's single
+command-fetch credit already serializes these reads, so this costs no
+throughput.
+
+Unexpected responses and misplaced ``rlast`` set ``STATUS.AXI_UNEXPECTED``
+through a registered pulse. The check selects the state of the incoming ID
+ahead of the response registers, so the broadcast keeps its one-cycle delay.
 
 Flow control and errors
 -----------------------

@@ -214,11 +214,23 @@ Every burst is INCR with a beat size of 16 bytes (``arsize`` and ``awsize``
 64-byte boundary. Every write has one beat (``awlen`` 0, ``wlast`` 1), and
 its data is presented only after its address has been accepted.
 ``m_axi_rready`` and ``m_axi_bready`` are high in every cycle outside reset.
-Read data of different IDs may be interleaved. The block issues no exclusive
-access and treats EXOKAY as OKAY. SLVERR and DECERR are errors. A read beat
-or write response whose ID has no read or write outstanding breaks the
-protocol. The block accepts it, drops it, changes no other state and sets
-``STATUS.AXI_UNEXPECTED``.
+Read data of different IDs may be interleaved, and each read ID has at most
+one burst outstanding. The block issues no exclusive access and treats
+EXOKAY as OKAY. SLVERR and DECERR are errors.
+
+IDs 0 to 12 carry only reads and IDs 13 to 15 only writes. A read beat whose
+ID has no read outstanding, or a write response whose ID has no write
+outstanding, breaks the protocol. The block accepts it, drops it, changes no
+other state and sets ``STATUS.AXI_UNEXPECTED``. A read beat on a write ID and
+a write response on a read ID are therefore always dropped.
+
+The block counts the beats of each read burst against its ``arlen``. A beat
+with ``rlast`` low where the burst length puts the last beat, or with
+``rlast`` high on an earlier beat, also breaks the protocol. That beat ends
+the read as an error. It is passed on as the last beat with SLVERR, or with
+DECERR if it carries DECERR, and it sets ``STATUS.AXI_UNEXPECTED``. Later
+beats of that burst find no read outstanding and are dropped as above, unless
+the ID has been issued again.
 
 .. list-table::
    :header-rows: 1
@@ -1567,11 +1579,12 @@ Register fields
    * - ``STATUS``
      - 4
      - AXI_UNEXPECTED
-     - Set when a read beat or write response arrives on ``m_axi`` with an
-       ID that has nothing outstanding. Writing 1 clears it. A read whose
-       setup phase is two or more cycles after the beat or response sees the
-       bit set, and one that arrives during the setup or access phase of the
-       clearing write leaves it set.
+     - Set when ``m_axi`` returns a read beat on an ID with no read
+       outstanding, a write response on an ID with no write outstanding, or
+       a read beat whose ``rlast`` does not match the burst length. Writing
+       1 clears it. A read whose setup phase is two or more cycles after the
+       beat or response sees the bit set, and one that arrives during the
+       setup or access phase of the clearing write leaves it set.
    * - ``IRQ_STATUS``
      - 3:0
      - causes
