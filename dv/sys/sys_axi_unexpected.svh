@@ -170,7 +170,29 @@ task automatic test_axi_unexpected_response();
              harness.rc.issued - sent, busy);
     if (busy < 6) fail($sformatf("only %0d of 9 strays came with requests in flight", busy));
   end
-  fence(32'h0c00, FLAG_BASE + 52'h108);
+
+  // the wrong direction while the ID has a transfer outstanding the other way,
+  // which must still complete: a read beat on the completion-wait store's ID,
+  // then a write response on the first walker's ID
+  begin
+    int sent;
+    sent = memory.strays_sent;
+    memory.send_stray(1'b0, 13, 2'b00, 1'b1);
+    fence(32'h0c00, FLAG_BASE + 52'h108);
+    if (memory.strays_sent != sent + 1)
+      fail("read beat on ID 13 not sent while the completion-wait store was outstanding");
+    unexpected_status(1'b1, "read beat on ID 13 amid the completion-wait store");
+    reg_write(`SK_REG_STATUS, 32'(1 << `SK_STATUS_AXI_UNEXPECTED));
+    sent = memory.strays_sent;
+    memory.send_stray(1'b1, 0, 2'b00, 1'b1);
+    unexpected_traffic(10);
+    if (memory.strays_sent != sent + 1)
+      fail("write response on ID 0 not sent while a walker read was outstanding");
+    unexpected_status(1'b1, "write response on ID 0 amid a walker read");
+    reg_write(`SK_REG_STATUS, 32'(1 << `SK_STATUS_AXI_UNEXPECTED));
+  end
+
+  fence(32'h0d00, FLAG_BASE + 52'h10c);
   unexpected_traffic(10);
   unexpected_status(1'b0, "at the end");
   sys_finish();

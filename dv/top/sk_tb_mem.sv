@@ -59,11 +59,14 @@ module sk_tb_mem (
   int response_id_rr;
   bit [1:0] burst_resp;
 
-  // responses on IDs with nothing outstanding, sent only when a test asks
+  // responses on IDs with nothing outstanding in their direction, sent only when a
+  // test asks, and with amid set only while the ID has a transfer outstanding the
+  // other way
   typedef struct {
     bit write;
     int id;
     bit [1:0] resp;
+    bit amid;
   } stray_t;
 
   stray_t strays[$];
@@ -71,8 +74,8 @@ module sk_tb_mem (
   bit stray_read;
   int strays_sent;
 
-  function automatic void send_stray(bit write, int id, bit [1:0] resp);
-    strays.push_back('{write, id, resp});
+  function automatic void send_stray(bit write, int id, bit [1:0] resp, bit amid = 1'b0);
+    strays.push_back('{write, id, resp, amid});
   endfunction
 
   function automatic bit write_idle(int id);
@@ -224,7 +227,8 @@ module sk_tb_mem (
             end
           end
         end
-        if (!sent && strays.size() > 0 && strays[0].write && write_idle(strays[0].id)) begin
+        if (!sent && strays.size() > 0 && strays[0].write && write_idle(strays[0].id) &&
+            (!strays[0].amid || !read_idle(strays[0].id))) begin
           bid <= 4'(strays[0].id);
           bresp <= strays[0].resp;
           bvalid <= 1'b1;
@@ -265,7 +269,8 @@ module sk_tb_mem (
           rlast <= (read_beat == read_burst.len - 1);
           rvalid <= 1'b1;
         end else if (!read_busy && strays.size() > 0 && !strays[0].write &&
-                     read_idle(strays[0].id)) begin
+                     read_idle(strays[0].id) && (!strays[0].amid || !write_idle(strays[0].id)))
+        begin
           rid <= 4'(strays[0].id);
           rdata <= {$urandom, $urandom, $urandom, $urandom};
           rresp <= strays[0].resp;
