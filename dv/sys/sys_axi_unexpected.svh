@@ -33,8 +33,8 @@ task automatic unexpected_send(bit write, int id, bit [1:0] resp);
     waited++;
   end
   if (harness.memory.strays_sent == sent)
-    fail($sformatf("%s on ID %0d not sent within 20000 cycles", write ? "write response" :
-                   "read beat", id));
+    fail($sformatf(
+         "%s on ID %0d not sent within 20000 cycles", write ? "write response" : "read beat", id));
   unexpected_busy = harness.rc.outstanding > 0;
   wait_cycles(20);
 endtask
@@ -63,11 +63,11 @@ task automatic unexpected_traffic(int requests);
   for (int n = 0; n < requests; n++) begin
     target_t t;
     bit write;
-    t = targets[0][unexpected_page % targets[0].size()];
+    t = targets[0][unexpected_page%targets[0].size()];
     unexpected_page++;
     write = n % 3 == 0 && unexpected_writable(t.va);
-    harness.rc.send(write ? 1 : 1 + n % 2, 1'b0, 20'h0, t.va, 8, write, chance(20) ? `SK_KIND_ATS :
-            `SK_KIND_UNTRANSLATED);
+    harness.rc.send(write ? 1 : 1 + n % 2, 1'b0, 20'h0, t.va, 8, write, chance(20
+                    ) ? `SK_KIND_ATS : `SK_KIND_UNTRANSLATED);
   end
   harness.rc.send(3, 1'b0, 20'h0, 64'h1000, 8, 1'b0, `SK_KIND_UNTRANSLATED);
   harness.rc.wait_idle();
@@ -120,12 +120,26 @@ task automatic test_axi_unexpected_response();
     if (current.irq_status != previous.irq_status || current.event_tail != previous.event_tail ||
         current.command_head != previous.command_head ||
         current.waits_done != previous.waits_done || current.dropped != previous.dropped || irq)
-      fail({$sformatf("%s: IRQ_STATUS %h EVT_TAIL %h CMD_HEAD %h CW_STATUS %0d DROP_COUNT %0d ",
-                      what, current.irq_status, current.event_tail, current.command_head,
-                      current.waits_done, current.dropped),
-            $sformatf("irq %0d, before %h %h %h %0d %0d", irq, previous.irq_status,
-                      previous.event_tail, previous.command_head, previous.waits_done,
-                      previous.dropped)});
+      fail({
+           $sformatf(
+               "%s: IRQ_STATUS %h EVT_TAIL %h CMD_HEAD %h CW_STATUS %0d DROP_COUNT %0d ",
+               what,
+               current.irq_status,
+               current.event_tail,
+               current.command_head,
+               current.waits_done,
+               current.dropped
+           ),
+           $sformatf(
+               "irq %0d, before %h %h %h %0d %0d",
+               irq,
+               previous.irq_status,
+               previous.event_tail,
+               previous.command_head,
+               previous.waits_done,
+               previous.dropped
+           )
+           });
 
     // write one to clear, and only that
     reg_write(`SK_REG_STATUS, 32'h0);
@@ -150,8 +164,8 @@ task automatic test_axi_unexpected_response();
         bit write;
         t = targets[0][$urandom%targets[0].size()];
         write = chance(50) && unexpected_writable(t.va);
-        harness.rc.send(write ? 1 : 1 + $urandom % 2, 1'b0, 20'h0, t.va + 64'(($urandom % 64) * 8), 8,
-                write, chance(25) ? `SK_KIND_ATS : `SK_KIND_UNTRANSLATED);
+        harness.rc.send(write ? 1 : 1 + $urandom % 2, 1'b0, 20'h0, t.va + 64'(($urandom % 64) * 8),
+                        8, write, chance(25) ? `SK_KIND_ATS : `SK_KIND_UNTRANSLATED);
       end
       harness.rc.send(3, 1'b0, 20'h0, 64'h2000, 8, 1'b1, `SK_KIND_UNTRANSLATED);
       wait_cycles(20 + $urandom % 60);
@@ -176,17 +190,17 @@ task automatic test_axi_unexpected_response();
   // then a write response on the first walker's ID
   begin
     int sent;
-    sent = memory.strays_sent;
-    memory.send_stray(1'b0, 13, 2'b00, 1'b1);
+    sent = harness.memory.strays_sent;
+    harness.memory.send_stray(1'b0, 13, 2'b00, 1'b1);
     fence(32'h0c00, FLAG_BASE + 52'h108);
-    if (memory.strays_sent != sent + 1)
+    if (harness.memory.strays_sent != sent + 1)
       fail("read beat on ID 13 not sent while the completion-wait store was outstanding");
     unexpected_status(1'b1, "read beat on ID 13 amid the completion-wait store");
     reg_write(`SK_REG_STATUS, 32'(1 << `SK_STATUS_AXI_UNEXPECTED));
-    sent = memory.strays_sent;
-    memory.send_stray(1'b1, 0, 2'b00, 1'b1);
+    sent = harness.memory.strays_sent;
+    harness.memory.send_stray(1'b1, 0, 2'b00, 1'b1);
     unexpected_traffic(10);
-    if (memory.strays_sent != sent + 1)
+    if (harness.memory.strays_sent != sent + 1)
       fail("write response on ID 0 not sent while a walker read was outstanding");
     unexpected_status(1'b1, "write response on ID 0 amid a walker read");
     reg_write(`SK_REG_STATUS, 32'(1 << `SK_STATUS_AXI_UNEXPECTED));
