@@ -212,3 +212,23 @@ it, and the four-walker limit per requester, rows B1 and B2.
        second set of registered marks flags RIDs at three walkers. Both are
        now in the architecture.
      - assertions ``a_held`` and ``a_start_ok_extra``
+   * - later C7
+     - A read beat on a write ID, or a write response on a read ID, could
+       use up the count of a real transfer on that ID and hang the
+       completion wait or a walker.
+     - high
+     - No fault. Every ID has one direction and its own count, so such a
+       response is always dropped. The interface now names the direction in
+       each case.
+     - unit ``csr``, sys ``axi_unexpected_response``
+   * - later C8
+     - Bursts were counted, not beats, so a beat with rlast missing kept its
+       credit and eight of them used up every walker credit. An early rlast
+       left the command fetch's reservation stuck.
+     - low
+     - Each read ID keeps the beats left of its one burst. A missing or
+       early rlast ends the read as SLVERR (DECERR kept), returns the credit
+       and sets ``STATUS.AXI_UNEXPECTED``. The command fetch ends a burst at
+       its last beat.
+     - unit ``csr``, assertions ``a_read_misplaced`` and
+       ``a_read_one_burst``

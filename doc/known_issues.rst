@@ -54,6 +54,10 @@ Weaknesses
   device's invalidations holds only while a free ITag remains. With 60 of
   its invalidations among 30 answered ones at an ``ATS_TIMEOUT`` of 200, the
   answering device waited up to 259 cycles (``make test``, unit ``cmd``).
+- After a missing rlast, the memory's further beats of that burst are
+  dropped only until the source issues a new read on the ID, and after that
+  they are taken as beats of the new read. ``STATUS.AXI_UNEXPECTED`` is
+  already set by then.
 - Only one MSI write is in flight at a time, and the ring-halted MSI can leave
   ahead of queued events while event logging is stopped.
 

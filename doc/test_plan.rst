@@ -457,9 +457,11 @@ watchdog like every other test.
        reused while busy or quarantined.
    * - ``axi_unexpected_response``
      - sys
-     - Read beats and write responses on idle IDs, quiet and under traffic.
-       They are dropped, set ``STATUS.AXI_UNEXPECTED``, which a write of one
-       clears, and change nothing else.
+     - Read beats and write responses on idle IDs, quiet and under traffic,
+       and in the wrong direction while the ID has a transfer outstanding the
+       other way. They are dropped, set ``STATUS.AXI_UNEXPECTED``, which a
+       write of one clears, and change nothing else, and the outstanding
+       transfers complete.
 
 Cover points
 ------------
