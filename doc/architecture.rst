@@ -407,12 +407,17 @@ interlocks of the reference talk *IO Memory Management Hardware Goes
 Mainstream* (section "Software Interface, Commands").
 
 The eight ATS trackers each hold one invalidation from its hand-over until
-its completion, or after a timeout until its event has been passed on, which
-is the next cycle unless a ring halt event goes first. Only the ITag of a
-timed-out invalidation stays taken. It is quarantined in a 32-entry table
-indexed by ITag. One tracker times out per cycle, which is enough because
-handshakes are one a cycle. After a change of ``ATS_TIMEOUT`` two trackers
-can be due together, and the later one then times out a cycle late.
+its completion, or after a timeout until its event has been passed on. A
+tracker loads its timer at the ``m_atsi`` handshake and times out in the
+cycle its timer is found at zero, together with any other tracker due then,
+so a timeout is never late, even when a change of ``ATS_TIMEOUT`` makes
+several trackers due at once. Due trackers hold different ITags, and each
+one writes the quarantine entry of its own ITag. Timed-out trackers pass
+their events on one a cycle, lowest tracker first, after any ring halt
+event. A timed-out tracker matches no completion, so a completion that
+arrives while its event waits only ends the quarantine and is dropped. Only
+the ITag of a timed-out invalidation stays taken. It is quarantined in a
+32-entry table indexed by ITag.
 
 .. list-table:: Quarantine state per ITag
    :header-rows: 1
@@ -430,19 +435,26 @@ can be due together, and the later one then times out a cycle late.
    * - ticks
      - 6
      - Ticks of the shared timer still to come, 33 at the timeout, or
-       4 × ``ATS_TIMEOUT`` + 1 for a timeout below 8.
+       4\ *T* + 1 for an effective timeout *T* below 8, where *T* is
+       ``ATS_TIMEOUT``, or 1 when it is 0.
 
-One timer, shared by all ITags, ticks once every eighth of the timeout
-period, rounded up, and every cycle for a timeout below 8. A quarantine ends
-at its last tick, or at a completion with its RID and ITag, which is then
-dropped. Because the first tick can come in the cycle after the timeout, the
-extra tick makes the quarantine longer than four periods, and it ends at most
-an eighth of a period and 29 cycles later. A completion is compared with the eight trackers and
-with the one table entry of its ITag, so no search is needed. ITags are
-allocated round robin, skipping those that a tracker holds or that are
-quarantined, and a new invalidation waits while every ITag is taken. After
-reset the first invalidation restarts the period timer and is presented after
-its next tick.
+One timer, shared by all ITags, ticks once every eighth of the effective
+timeout period, rounded up, and so every cycle for a timeout below 9. When
+``ATS_TIMEOUT`` is lowered, the running tick is cut short two cycles later,
+so that a quarantine that starts after the change is not held by a tick of
+the old length. A quarantine ends at its last tick, or at a completion with
+its RID and ITag, which is then dropped. Because the first tick can come in
+the cycle after the timeout, the extra tick makes the quarantine longer than
+four periods, and it ends at most an eighth of a period and 29 cycles later.
+A completion is compared with the eight trackers and with the one table entry
+of its ITag, so no search is needed. ITags are allocated round robin,
+skipping those that a tracker holds or that are quarantined, and a new
+invalidation waits while every ITag is taken. After reset the first
+invalidation loads the shared timer with the whole effective period instead
+of an eighth, and it is accepted only after that count has run out, more than
+``ATS_TIMEOUT`` cycles after it reached the trackers and so after its command
+started. Nothing is quarantined at that time, so the long first tick delays
+no quarantine.
 
 Events and interrupts
 ---------------------

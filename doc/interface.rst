@@ -1111,9 +1111,15 @@ never answers therefore delays another device's invalidations by at most one
 ``ATS_TIMEOUT`` period while a free ITag remains. A completion that arrives
 within ``ATS_TIMEOUT`` cycles of the handshake always completes the
 invalidation, and one that arrives more than ``ATS_TIMEOUT`` + 2 cycles after
-it never does. In between, exactly one of the two outcomes happens.
-``ATS_TIMEOUT`` = 0 acts as 1. A change of ``ATS_TIMEOUT`` may or may not
-apply to invalidations already outstanding and to ITags already quarantined.
+it never does. In between, exactly one of the two outcomes happens. Once an
+invalidation has timed out, a completion with its RID and ITag ends the
+quarantine and is dropped, even when it arrives before the timeout event is
+logged, and the event is still logged. ``ATS_TIMEOUT`` = 0 acts as 1, and
+the bounds in this section use that effective value, so a quarantine after a
+timeout of 0 lasts more than 4 cycles. An invalidation times out by the
+value of ``ATS_TIMEOUT`` at its handshake. A change of ``ATS_TIMEOUT`` may
+or may not apply to an ITag quarantined before it or in the two cycles after
+it.
 
 After reset no ATS invalidation is outstanding and every completion is
 dropped. The first ATS invalidation after reset is presented no earlier than
@@ -1734,6 +1740,9 @@ both outcomes.
      - Exactly one of the two (see `ATS invalidation`_).
    * - an ATS completion and a quarantined ITag
      - The quarantine ends and the completion is dropped.
+   * - an ATS completion and a timeout whose event is not yet logged
+     - The quarantine ends, the completion is dropped and the event is
+       logged.
    * - two events with the same key
      - Either one record with COUNT 2 or two records in order.
    * - an event and an ``EVT_HEAD`` write that makes room

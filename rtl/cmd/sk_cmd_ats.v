@@ -91,10 +91,8 @@ module sk_cmd_ats (
   reg [TRACKERS-1:0] log_vec;
   reg [TRACKERS-1:0] match_vec;
   reg [TRACKERS-1:0] due_vec;
-  reg [TRACKERS-1:0] expire_vec;
   reg [ITAGS-1:0] held_vec;
   reg [ITAGS-1:0] enter_vec;
-  reg [TRK_W-1:0] expire_pick;
   reg [TRK_W-1:0] free_pick;
   reg [TRK_W-1:0] event_pick;
   integer t;
@@ -125,27 +123,19 @@ module sk_cmd_ats (
     end
   end
 
-  // one tracker times out per cycle. Handshakes are one a cycle, so two are
-  // due together only after a change of ATS_TIMEOUT, and the later one then
-  // waits a cycle at 0.
-  always @* begin
-    expire_pick = {TRK_W{1'b0}};
-    for (t = TRACKERS - 1; t >= 0; t = t - 1) begin
-      if (due_vec[t]) begin
-        expire_pick = t[TRK_W-1:0];
-      end
-    end
-    for (t = 0; t < TRACKERS; t = t + 1) begin
-      expire_vec[t] = due_vec[t] && (expire_pick == t[TRK_W-1:0]);
-    end
-  end
-
-  wire [`SK_ITAG_W-1:0] expire_itag = itag_reg[expire_pick];
-  wire [ `SK_RID_W-1:0] expire_rid = rid_reg[expire_pick];
-
+  // every due tracker times out in the same cycle. Their itags differ, so
+  // each quarantine entry takes the rid of the one tracker holding its itag.
+  reg [`SK_RID_W-1:0] enter_rid[0:ITAGS-1];
   always @* begin
     for (i = 0; i < ITAGS; i = i + 1) begin
-      enter_vec[i] = (|due_vec) && (expire_itag == i[`SK_ITAG_W-1:0]);
+      enter_vec[i] = 1'b0;
+      enter_rid[i] = {`SK_RID_W{1'b0}};
+      for (t = 0; t < TRACKERS; t = t + 1) begin
+        if (due_vec[t] && (itag_reg[t] == i[`SK_ITAG_W-1:0])) begin
+          enter_vec[i] = 1'b1;
+          enter_rid[i] = enter_rid[i] | rid_reg[t];
+        end
+      end
     end
   end
 
@@ -190,9 +180,9 @@ module sk_cmd_ats (
 
   assign req_ready = !first_reg && (|free_vec) && !(&itag_busy) && !atsi_valid_reg;
 
-  // the first request after reset restarts the period timer and waits for
-  // its tick, so that late completions of itags issued before the reset
-  // cannot match it. Nothing is quarantined at that time.
+  // the first request after reset loads the whole period, not an eighth,
+  // and waits for that tick, so that late completions of itags issued
+  // before the reset cannot match it. Nothing is quarantined at that time.
   always @(posedge clk) begin
     if (!rst_n) begin
       reload_reg    <= 32'd0;
@@ -201,9 +191,11 @@ module sk_cmd_ats (
       first_run_reg <= 1'b0;
     end else begin
       reload_reg <= (cfg_ats_timeout == 32'd0) ? 32'd0 : (cfg_ats_timeout - 32'd1) >> 3;
+      // a lowered timeout cuts the running tick short, so that a quarantine
+      // that starts after the change is not stretched by an old long tick
       if (first_start) begin
         period_reg <= timeout_period;
-      end else if (tick) begin
+      end else if (tick || (!first_run_reg && (period_reg > reload_reg))) begin
         period_reg <= reload_reg;
       end else begin
         period_reg <= period_reg - 32'd1;
@@ -295,7 +287,7 @@ module sk_cmd_ats (
           T_WAIT: begin
             if (match_vec[t]) begin
               state_reg[t] <= T_FREE;
-            end else if (expire_vec[t]) begin
+            end else if (due_vec[t]) begin
               state_reg[t] <= T_LOG;
             end else if (timer_reg[t] != 32'd0) begin
               timer_reg[t] <= timer_reg[t] - 32'd1;
@@ -340,7 +332,7 @@ module sk_cmd_ats (
   always @(posedge clk) begin
     for (i = 0; i < ITAGS; i = i + 1) begin
       if (enter_vec[i]) begin
-        quar_rid_reg[i] <= expire_rid;
+        quar_rid_reg[i] <= enter_rid[i];
       end
     end
   end
