@@ -185,11 +185,33 @@ module sk_cmd_ats_formal (
 `endif
 
 `ifdef SK_FORMAL_WAIT
+  // cycles since the first request after reset restarted the period timer
+  logic [39:0] first_age;
+  logic        first_reg_before;
+  always @(posedge clk) begin
+    if (dut.first_start) first_age <= 40'd0;
+    else first_age <= first_age + 40'd1;
+    first_reg_before <= dut.first_reg;
+  end
+
+  always @(posedge clk) begin
+    if (initialized && rst_n) begin
+      // the first request can be accepted only more than one period after
+      // it arrived, so it is presented at least T + 2 cycles after that
+      a_first_age :
+      assert (!dut.first_run_reg || first_age + {8'd0, dut.period_reg} == period_wide);
+      a_first_wait :
+      assert (was_reset || !first_reg_before || dut.first_reg || first_age == period_wide + 40'd1);
+    end
+  end
+`endif
+
+`ifdef SK_FORMAL_WAIT
   always @(posedge clk) begin
     if (initialized && rst_n) begin
       // the watched tracker times out exactly one period after its handshake
       a_wait_age : assert (w_state != T_WAIT || w_timer + wait_age == period_wide);
-      a_expire_age : assert (!dut.expire_vec[watch_tracker] || wait_age == period_wide);
+      a_expire_age : assert (!dut.due_vec[watch_tracker] || wait_age == period_wide);
       a_timer_runs :
       assert (was_reset || w_state != T_WAIT || w_state_last != T_WAIT ||
                              w_timer == w_timer_last - 40'd1);
@@ -273,7 +295,7 @@ module sk_cmd_ats_formal (
   always @(*) assume (cfg_ats_timeout <= 32'd2);
   always @(posedge clk) begin
     if (initialized && rst_n) begin
-      c_timeout : cover (dut.expire_vec[watch_tracker]);
+      c_timeout : cover (dut.due_vec[watch_tracker]);
       c_expiry : cover (q_valid && dut.tick && q_ticks == 6'd1);
       c_late_completion : cover (dut.quar_match);
     end

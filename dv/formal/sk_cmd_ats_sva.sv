@@ -13,7 +13,7 @@ module sk_cmd_ats_sva (
     input logic [          31:0] timer_reg       [ 8],
     input logic [           7:0] outstanding_vec,
     input logic [           7:0] match_vec,
-    input logic [           7:0] expire_vec,
+    input logic [           7:0] due_vec,
     input logic [          31:0] quar_reg,
     input logic [           5:0] quar_ticks_reg  [32],
     input logic [           5:0] quarantine_ticks,
@@ -123,7 +123,7 @@ module sk_cmd_ats_sva (
     assert property (@(posedge clk) disable iff (!rst_n)
         state_reg[t] == T_WAIT |-> {8'd0, timer_reg[t]} + wait_age == period_wide);
     a_expire_age :
-    assert property (@(posedge clk) disable iff (!rst_n) expire_vec[t] |-> wait_age == period_wide);
+    assert property (@(posedge clk) disable iff (!rst_n) due_vec[t] |-> wait_age == period_wide);
     a_timer_runs :
     assert property (@(posedge clk) disable iff (!rst_n)
         state_reg[t] == T_WAIT ##1 state_reg[t] == T_WAIT |->
@@ -183,7 +183,7 @@ module sk_cmd_ats_sva (
   end
 
   c_timeout :
-  cover property (@(posedge clk) disable iff (!rst_n) expire_vec != 8'd0);
+  cover property (@(posedge clk) disable iff (!rst_n) due_vec != 8'd0);
   c_late_completion :
   cover property (@(posedge clk) disable iff (!rst_n) quar_match);
   c_expiry :

@@ -21,6 +21,7 @@ module tb_cmd;
   localparam int PlanLate = 1;
   localparam int PlanNever = 2;
   localparam int PlanWrongRid = 3;
+  localparam int PlanJustLate = 4;
 
   typedef struct {
     int kind;
@@ -63,6 +64,7 @@ module tb_cmd;
     int plan;
     bit expect_timeout;
     bit timed_out;
+    bit answered_late;
     bit done;
   } ats_t;
 
@@ -756,6 +758,10 @@ module tb_cmd;
             itag_q_length[ats_list[found].itag] = 4 * longint'(cfg_ats_timeout);
             itag_q_owner[ats_list[found].itag] = found;
             itag_q_release[ats_list[found].itag] = -1;
+            if (ats_list[found].answered_late) begin
+              itag_q_release[ats_list[found].itag] = cycle;
+              ats_list[found].done = 1'b1;
+            end
           end
         end else begin
           observe(ActEvent, event_pack(ev_type, ev_reason, ev_addr), "event");
@@ -864,6 +870,7 @@ module tb_cmd;
         a.sent = cycle;
         a.timeout = cfg_ats_timeout;
         a.timed_out = 1'b0;
+        a.answered_late = 1'b0;
         a.done = 1'b0;
         plan = (silent_rid >= 0 && a.rid == 16'(silent_rid)) ? PlanNever : plan_next >= 0 ?
             plan_next : (chance(100 - late_rate) ? PlanPrompt : $urandom_range(1, 3));
@@ -878,6 +885,7 @@ module tb_cmd;
           PlanLate:
           schedule_atsc(cycle + cfg_ats_timeout + Margin + $urandom_range(
                         1, 4 * cfg_ats_timeout - 2 * Margin), a.rid, a.itag);
+          PlanJustLate: schedule_atsc(cycle + cfg_ats_timeout + 3, a.rid, a.itag);
           PlanWrongRid:
           schedule_atsc(cycle + $urandom_range(1, cfg_ats_timeout - Margin), a.rid ^ 16'h0100,
                         a.itag);
@@ -894,7 +902,12 @@ module tb_cmd;
               ats_list[i].rid == s_atsc_rid && ats_list[i].itag == s_atsc_itag)
             hit = i;
         end
-        if (hit >= 0) begin
+        // past the timeout and two cycles the event may still be on its way,
+        // and the completion only ends the quarantine
+        if (hit >= 0 && ats_list[hit].expect_timeout &&
+            cycle - ats_list[hit].sent > ats_list[hit].timeout + 2) begin
+          ats_list[hit].answered_late = 1'b1;
+        end else if (hit >= 0) begin
           itag_out[s_atsc_itag] = 1'b0;
           ats_list[hit].done = 1'b1;
         end else begin
@@ -1301,6 +1314,49 @@ module tb_cmd;
     plan_next  = -1;
     prompt_max = 0;
 
+    // ATS_TIMEOUT lowered by one every cycle while eight invalidations are
+    // handed over, so that all eight fall due together. Completions three
+    // cycles after each one's timeout must not complete it.
+    repeat (5 * cfg_ats_timeout + 2 * Margin) @(negedge clk);
+    plan_next = PlanJustLate;
+    fence_delay_max = 2;
+    fn_stall = 0;
+    atsi_stall = 0;
+    cfg_ats_timeout = 32'd1500;
+    ring_config(6, 19'h0);
+    begin
+      automatic int listed = ats_list.size();
+      automatic int due_seen = 0;
+      for (int n = 0; n < 8; n++) begin
+        put(cmd_range(`SK_OPC_INV_IOTLB, 16'h0055, 20'h0, 1'b0, 6'd12, 52'(n)));
+      end
+      publish();
+      while (ats_list.size() < listed + 8 && cfg_ats_timeout > 32'd100) begin
+        @(negedge clk);
+        cfg_ats_timeout = cfg_ats_timeout - 32'd1;
+      end
+      checks++;
+      if (ats_list.size() < listed + 8) fail("eight invalidations not handed over in time");
+      repeat (cfg_ats_timeout + 4 * Margin) begin
+        @(negedge clk);
+        if ($countones(dut.u_ats.due_vec) > due_seen) due_seen = $countones(dut.u_ats.due_vec);
+      end
+      drain();
+      checks++;
+      if (due_seen != 8) fail($sformatf("%0d trackers due together, 8 wanted", due_seen));
+      for (int n = listed; n < listed + 8; n++) begin
+        if (!ats_list[n].timed_out)
+          fail($sformatf(
+               "invalidation with itag %0d completed more than T + 2 cycles after it",
+               ats_list[n].itag
+               ));
+      end
+    end
+    plan_next = -1;
+    fence_delay_max = 20;
+    fn_stall = 30;
+    atsi_stall = 30;
+
     // reset with invalidations outstanding, then stale completions during the first wait
     ring_config(4, 19'h0);
     plan_next = PlanNever;
@@ -1324,6 +1380,26 @@ module tb_cmd;
     put(cmd_wait(1'b1, 1'b1, 52'h100020, 32'h600D));
     publish();
     drain();
+
+    // the same at the reset value of ATS_TIMEOUT, with stale completions of
+    // itag 0 from one eighth of the period after the fence on
+    plan_next = PlanNever;
+    put(cmd_range(`SK_OPC_INV_IOTLB, 16'h0042, 20'h0, 1'b1, 6'd12, 52'h0));
+    publish();
+    repeat (100) @(negedge clk);
+    apply_reset(3);
+    @(negedge clk);
+    cfg_ats_timeout = 32'd65536;
+    ring_config(4, 19'h0);
+    put(cmd_range(`SK_OPC_INV_IOTLB, 16'h0042, 20'h0, 1'b1, 6'd12, 52'h0));
+    put(cmd_wait(1'b1, 1'b1, 52'h100020, 32'h600E));
+    publish();
+    wait (first_fence_done >= 0);
+    for (int n = 0; n < 8; n++) begin
+      schedule_atsc(first_fence_done + 8200 + 7000 * n, 16'h0042, 5'd0);
+    end
+    drain();
+    plan_next = -1;
 
     // slow memory
     lat_min = 50;
