@@ -5,3 +5,4 @@ dv/sva/sk_ptw_sva.sv
 dv/sva/sk_cmd_sva.sv
 dv/sva/sk_evt_sva.sv
 dv/sva/sk_csr_sva.sv
+dv/sva/sk_cmd_ats_tracker_sva.sv

@@ -3,7 +3,6 @@
 -f dv/sva/sva.f
 dv/sva/sk_ptw_walk_sva.sv
 dv/sva/sk_req_order_sva.sv
-dv/sva/sk_cmd_ats_tracker_sva.sv
 +incdir+dv/top
 dv/top/sk_ref_pkg.sv
 dv/top/sk_tables_pkg.sv
