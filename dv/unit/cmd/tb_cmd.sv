@@ -288,6 +288,7 @@ module tb_cmd;
   int watch_count = 0;
   int prompt_max = 0;
   int late_rate = 30;
+  int just_late_count = 0;
   logic s_atsc_ready_q = 1'b0;
 
   // no reset cycle is sampled before the first edge, whose outputs hold the start state
@@ -885,7 +886,11 @@ module tb_cmd;
           PlanLate:
           schedule_atsc(cycle + cfg_ats_timeout + Margin + $urandom_range(
                         1, 4 * cfg_ats_timeout - 2 * Margin), a.rid, a.itag);
-          PlanJustLate: schedule_atsc(cycle + cfg_ats_timeout + 3, a.rid, a.itag);
+          PlanJustLate: begin
+            // the last handed over answers first, while the others time out
+            schedule_atsc(cycle + cfg_ats_timeout + 10 - just_late_count % 8, a.rid, a.itag);
+            just_late_count++;
+          end
           PlanWrongRid:
           schedule_atsc(cycle + $urandom_range(1, cfg_ats_timeout - Margin), a.rid ^ 16'h0100,
                         a.itag);
@@ -1315,7 +1320,7 @@ module tb_cmd;
     prompt_max = 0;
 
     // ATS_TIMEOUT lowered by one every cycle while eight invalidations are
-    // handed over, so that all eight fall due together. Completions three
+    // handed over, so that all eight fall due together. Completions 3 to 10
     // cycles after each one's timeout must not complete it.
     repeat (5 * cfg_ats_timeout + 2 * Margin) @(negedge clk);
     plan_next = PlanJustLate;
