@@ -9,7 +9,11 @@ except R11, which needed none. Each test is named with its suite (top, race
 or sys under ``dv/``) and described in the test plan. Two later changes got
 the same review: the reversed domain bits of the IOTLB set hash, where none
 of the cases worked (per-domain mapping, range scans, splinters, cost) broke
-it, and the four-walker limit per requester, rows B1 and B2.
+it, and the four-walker limit per requester, rows B1 and B2. A third review
+took the walker reservation as rebuilt for B1 and B2, the walk-cache clear
+by domain, the ATS trackers freed at timeout and the guard against
+unexpected memory responses, rows C1 to C10. It found nothing in the
+walk-cache clear.
 
 .. list-table::
    :header-rows: 1
@@ -212,7 +216,7 @@ it, and the four-walker limit per requester, rows B1 and B2.
        second set of registered marks flags RIDs at three walkers. Both are
        now in the architecture.
      - assertions ``a_held`` and ``a_start_ok_extra``
-   * - later C7
+   * - later C4
      - A read beat on a write ID, or a write response on a read ID, could
        use up the count of a real transfer on that ID and hang the
        completion wait or a walker.
@@ -221,7 +225,7 @@ it, and the four-walker limit per requester, rows B1 and B2.
        response is always dropped. The interface now names the direction in
        each case.
      - unit ``csr``, sys ``axi_unexpected_response``
-   * - later C8
+   * - later C5
      - Bursts were counted, not beats, so a beat with rlast missing kept its
        credit and eight of them used up every walker credit. An early rlast
        left the command fetch's reservation stuck.
@@ -232,3 +236,45 @@ it, and the four-walker limit per requester, rows B1 and B2.
        its last beat.
      - unit ``csr``, assertions ``a_read_misplaced`` and
        ``a_read_one_burst``
+   * - later C6
+     - The first ATS invalidation after reset seemed to be presented after
+       one tick of an eighth of the timeout, so a late completion of an old
+       ITag could match it.
+     - high
+     - No fault. The first invalidation loads the whole effective timeout
+       into the shared timer and is presented at least ``ATS_TIMEOUT`` + 3
+       cycles after it reaches the trackers. The architecture is corrected.
+     - sys ``ats_reset_outstanding``, unit ``cmd`` (reset at a timeout of
+       65,536), proof ``sk_cmd_ats`` task ``wait``
+   * - later C7
+     - A completion arriving while a timed-out tracker waits to hand over
+       its event could match both the tracker and the quarantine entry.
+     - low
+     - No fault. Only a waiting tracker matches, so the completion ends the
+       quarantine and is dropped, and the event stays until taken. The
+       interface states the rule.
+     - unit ``cmd``, assertions ``a_timed_out_no_match``, ``a_event_kept``
+       and ``a_late_ends_quarantine``
+   * - later C8
+     - ``ATS_TIMEOUT`` = 0 might set the quarantine from the programmed 0
+       rather than the effective 1.
+     - low
+     - No fault. The ticks come from the effective timeout, which gives 5
+       cycles for 0. The documents say so.
+     - proof ``sk_cmd_ats`` assertion ``a_ticks_enough``, race
+       ``ats_completion_zero_timeout``
+   * - later C9
+     - After ``ATS_TIMEOUT`` was lowered, up to eight trackers fell due
+       together and the last timed out up to 7 cycles late, so a completion
+       up to T + 7 cycles after its handshake could still complete it.
+     - low
+     - Every due tracker times out in the same cycle.
+     - unit ``cmd`` (eight trackers due together), assertion
+       ``a_due_times_out``
+   * - later C10
+     - After ``ATS_TIMEOUT`` was lowered, a new quarantine waited out a
+       tick of the old length and lasted longer than 4.125 T + 29 cycles.
+       Found while writing the test of C9.
+     - low
+     - A lowered timeout cuts the running tick short.
+     - unit ``cmd``

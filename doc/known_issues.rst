@@ -58,6 +58,9 @@ Weaknesses
   dropped only until the source issues a new read on the ID, and after that
   they are taken as beats of the new read. ``STATUS.AXI_UNEXPECTED`` is
   already set by then.
+- After timeouts that fall due together, the trackers hand over their
+  events one a cycle, so a timed-out tracker can stay taken for up to eight
+  cycles, longer if a ring-halt event goes first.
 - Only one MSI write is in flight at a time, and the ring-halted MSI can leave
   ahead of queued events while event logging is stopped.
 
@@ -90,3 +93,7 @@ Checks
 - ``make test`` runs the RTL from a random two-state start, not from an
   unknown (X) start. A register left unreset whose X would spread is seen
   only in the gate-level reset run of ``make pnr``.
+- The proof of the ATS trackers holds ``ATS_TIMEOUT`` constant. Timeouts
+  that fall due together after a change, and the tick cut short by a lowered
+  timeout, are checked only in simulation (unit ``cmd`` and the tracker
+  checker).

@@ -515,6 +515,24 @@ Cover points
      - Reset asserts with a walk, a fetch, a command and an event write in
        flight.
 
+Unit tests of the ATS trackers
+------------------------------
+
+The command unit bench (``make test``, unit ``cmd``) also runs these cases
+against the tracker checker, which is bound in the unit bench and in every
+top-level suite:
+
+- ``ATS_TIMEOUT`` lowered by one a cycle while eight invalidations are
+  handed over, so that all fall due together, with completions 3 to 10
+  cycles after each timeout. All eight time out with their events, and each
+  completion only ends a quarantine.
+- A reset at an ``ATS_TIMEOUT`` of 65,536 with completions of the old ITag 0
+  from 8,200 to 57,200 cycles after the fence. The first invalidation is
+  presented at least ``ATS_TIMEOUT`` cycles after its fence and times out,
+  and the completion wait waits for it.
+- One device that never answers beside one that does, quarantine expiry and
+  a dropped late completion.
+
 Proofs
 ------
 
@@ -548,6 +566,16 @@ at full size in every test.
        accepted before it is in flight and, for a DMA fence, no successful
        response accepted before it is unreleased.
      - k-induction, depth 2, context, TLB and walker channels as free inputs
+   * - ``sk_cmd_ats``
+     - eight trackers, one tracker and one ITag watched
+     - No two outstanding trackers share an ITag, no outstanding ITag is
+       quarantined, allocation order, at most one match per completion, a
+       late completion is dropped, a timeout exactly ``ATS_TIMEOUT`` cycles
+       after the handshake, the first invalidation after reset held for a
+       whole timeout, and a quarantine of more than 4 T and at most
+       4.125 T + 29 cycles (counted in cycles for T up to 4,095, by ticks
+       for every T).
+     - k-induction, depth 2, ``ATS_TIMEOUT`` constant
    * - ``sk_ptw_walk``
      - 2 walkers
      - At most one open, non-stale walker per walk key, joins only on open
