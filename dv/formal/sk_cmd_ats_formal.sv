@@ -178,7 +178,7 @@ module sk_cmd_ats_formal (
     wire [4:0] skipped = dut.alloc_ptr_reg + o[4:0];
     always @(posedge clk) begin
       if (initialized && rst_n) begin
-        a_alloc_order : assert (!(accept && o[4:0] < dut.itag_offset) || dut.itag_busy[skipped]);
+        a_alloc_order : assert (!(accept && o[4:0] < 5'(dut.itag_next - dut.alloc_ptr_reg)) || dut.itag_busy[skipped]);
       end
     end
   end

@@ -30,7 +30,6 @@ module sk_cmd_ats_sva (
     input logic [           2:0] send_reg,
     input logic                  sent,
     input logic [`SK_ITAG_W-1:0] alloc_ptr_reg,
-    input logic [`SK_ITAG_W-1:0] itag_offset,
     input logic [          31:0] itag_busy,
     input logic [`SK_ITAG_W-1:0] itag_next
 );
@@ -43,6 +42,7 @@ module sk_cmd_ats_sva (
   wire [39:0] period_wide = {8'd0, period};
 
   wire accept = req_valid && req_ready;
+  wire [`SK_ITAG_W-1:0] itag_offset = itag_next - alloc_ptr_reg;
 
   // allocation
   a_alloc_free :

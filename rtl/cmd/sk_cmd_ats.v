@@ -159,19 +159,25 @@ module sk_cmd_ats (
     end
   end
 
-  // next itag at or after the pointer that is neither held nor quarantined
-  wire [2*ITAGS-1:0] itag_twice = {itag_busy, itag_busy};
-  wire [2*ITAGS-1:0] itag_rotated = itag_twice >> alloc_ptr_reg;
-  reg [`SK_ITAG_W-1:0] itag_offset;
+  // next itag at or after the pointer that is neither held nor quarantined.
+  // The lowest set bit is isolated with x & -x and encoded by or trees, to
+  // keep the allocation path short of a 32-deep priority chain.
+  wire [ITAGS-1:0] itag_free = ~itag_busy;
+  wire [ITAGS-1:0] itag_at_or_after = {ITAGS{1'b1}} << alloc_ptr_reg;
+  wire [ITAGS-1:0] itag_free_ahead = itag_free & itag_at_or_after;
+  wire [ITAGS-1:0] itag_ahead_low = itag_free_ahead & (~itag_free_ahead + 1'b1);
+  wire [ITAGS-1:0] itag_any_low = itag_free & (~itag_free + 1'b1);
+  reg [`SK_ITAG_W-1:0] itag_ahead_pick;
+  reg [`SK_ITAG_W-1:0] itag_any_pick;
   always @* begin
-    itag_offset = {`SK_ITAG_W{1'b0}};
-    for (t = ITAGS - 1; t >= 0; t = t - 1) begin
-      if (!itag_rotated[t]) begin
-        itag_offset = t[`SK_ITAG_W-1:0];
-      end
+    itag_ahead_pick = {`SK_ITAG_W{1'b0}};
+    itag_any_pick   = {`SK_ITAG_W{1'b0}};
+    for (t = 0; t < ITAGS; t = t + 1) begin
+      itag_ahead_pick = itag_ahead_pick | ({`SK_ITAG_W{itag_ahead_low[t]}} & t[`SK_ITAG_W-1:0]);
+      itag_any_pick   = itag_any_pick | ({`SK_ITAG_W{itag_any_low[t]}} & t[`SK_ITAG_W-1:0]);
     end
   end
-  wire [`SK_ITAG_W-1:0] itag_next = alloc_ptr_reg + itag_offset;
+  wire [`SK_ITAG_W-1:0] itag_next = (|itag_free_ahead) ? itag_ahead_pick : itag_any_pick;
 
   wire accept = req_valid && req_ready;
   wire sent = atsi_valid_reg && m_atsi_ready;
