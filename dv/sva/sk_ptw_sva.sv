@@ -253,3 +253,29 @@ bind sk_ptw_wcache sk_ptw_wcache_sva #(
     .valid     (valid_reg),
     .owner     (owner_reg)
 );
+
+module sk_ptw_contain_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic sweep_reg,
+    input logic op_valid_reg,
+    input logic op_read_reg,
+    input logic pw_valid_reg,
+    input logic rd_valid_reg,
+    input logic cut_valid_reg,
+    input logic st_valid_reg
+);
+
+  // reset starts the sweep with the bit-array port idle
+  a_reset_idle :
+  assert property (@(posedge clk) !rst_n |=> sweep_reg && !op_valid_reg && !op_read_reg &&
+                   !pw_valid_reg && !rd_valid_reg && !cut_valid_reg && !st_valid_reg);
+
+  // a bit write follows the read of its row
+  a_write_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(pw_valid_reg) |-> $past(op_read_reg));
+
+endmodule
+
+bind sk_ptw_contain sk_ptw_contain_sva u_contain_sva (.*);
