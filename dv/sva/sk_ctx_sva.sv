@@ -145,8 +145,9 @@ module sk_ctx_fetch_sva (
 
   // buffers leave reset idle and clean
   a_reset_clean :
-  assert property (@(posedge clk) $past(!rst_n) && rst_n |->
-      (busy_reg | issued_reg | done_reg | stale_reg | fill_reg | pfill_reg) == '0);
+  assert property (@(posedge clk) $past(
+      !rst_n
+  ) && rst_n |-> (busy_reg | issued_reg | done_reg | stale_reg | fill_reg | pfill_reg) == '0);
 
   // buffer accounting
   a_pasid_room :
@@ -194,10 +195,15 @@ module sk_ctx_pasid_sva (
     input logic [127:0] hit_vec,
     input logic         s3_valid_reg,
     input logic         dl_valid,
-    input logic [  2:0] upd_count_reg
+    input logic [  2:0] upd_count_reg,
+    input logic [127:0] valid_reg
 );
 
   localparam int UPD_DEPTH = 4;
+
+  // reset empties the cache
+  a_reset_empty :
+  assert property (@(posedge clk) !rst_n |=> valid_reg == '0);
 
   // at most one entry per requester id and pasid
   a_one_hit :
@@ -250,5 +256,6 @@ bind sk_ctx_pasid sk_ctx_pasid_sva u_pasid_sva (
     .hit_vec      (hit_vec),
     .s3_valid_reg (s3_valid_reg),
     .dl_valid     (dl_valid),
-    .upd_count_reg(upd_count_reg)
+    .upd_count_reg(upd_count_reg),
+    .valid_reg    (valid_reg)
 );
