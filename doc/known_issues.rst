@@ -8,12 +8,26 @@ Targets missed
 --------------
 
 - Fault isolation with 48-read hostile tables costs the other requesters
-  18.3% of their hit throughput over the first 30,000 cycles after the faults
+  17.8% of their hit throughput over the first 30,000 cycles after the faults
   start, against a limit of 10% (``make test``, sys ``fault_isolation_hostile``;
-  19.7% in the Verilator build). The faulting requester's misses fill every
-  slot within about 4,200 cycles, and it is contained only when its first
-  walks end, about 9,300 cycles in. After containment the loss is 3.1%. The
-  one-read and two-read runs lose 2.3% and 3.0%.
+  19.0% in the Verilator build of ``make coverage``). The faulting requester's
+  misses can hold all 64 slots of the one in-order request port until its
+  first walks end, and it is contained about 9,100 cycles in. After
+  containment the loss is 3.0%. The one-read and two-read runs lose 2.3% and
+  3.1%. Containment kept in one RAM bit per RID and the limit of four
+  walkers per requester were both aimed at this target, and no further
+  attempt is made in this release.
+
+- The full-size synthesis (``make synth``) shows -77.2 ps of setup slack on
+  107 endpoints before repair, with ideal clocks and wires by fan-out alone:
+  from the walker start register to ``first_reg`` of ``sk_req_walker``
+  (depth 37) and from the walker state to the containment
+  match registers of ``sk_ptw_contain`` (depth 30). The synthesizer's layout
+  estimate of the same run meets 2.5 ns with 94.4 ps to spare, and the
+  routed layouts of ``sk_req`` and ``sk_ptw`` meet it with 4.0 ps and
+  23.7 ps (``make pnr``). The same synthesis gives figures tens of
+  picoseconds apart from run to run, and a run before the last ITag
+  allocation change showed the worst path in ``sk_cmd_ats`` instead.
 
 Failing tests
 -------------
