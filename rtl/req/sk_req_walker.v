@@ -181,13 +181,15 @@ module sk_req_walker (
 
   assign wf_grant = sel & {N{wf_valid}};
 
-  reg [`SK_RID_W-1:0] sel_rid;
-  always @(*) begin
-    sel_rid = {`SK_RID_W{1'b0}};
-    for (s = 0; s < N; s = s + 1) begin
-      sel_rid = sel_rid | ({`SK_RID_W{sel[s]}} & slot_rid[s*`SK_RID_W+:`SK_RID_W]);
-    end
-  end
+  wire [`SK_RID_W-1:0] sel_rid;
+
+  sk_req_mux #(
+      .WIDTH(`SK_RID_W)
+  ) u_sel_rid (
+      .sel (sel),
+      .data(slot_rid),
+      .out (sel_rid)
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin
