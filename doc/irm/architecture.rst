@@ -1,0 +1,330 @@
+Sikasso interrupt remapper architecture
+=======================================
+
+The remapper is built from six units around one lookup pipeline. ``sk_irm_msi``
+takes MSIs from the port into 32 interrupt slots and owns the pipeline entry.
+``sk_irm_cache`` carries cycles 1 to 4 of the pipeline, holds the entry cache
+and fetches entries from memory. ``sk_irm_post`` carries out postings and
+drives ``m_int``. ``sk_irm_cmd`` runs the command ring, ``sk_irm_log`` the
+fault log and the block's own interrupt, and ``sk_irm_csr`` the registers and
+the memory port. The units share the definitions of ``rtl/irm/sk_irm_defs.vh``
+and the library modules of ``rtl/lib``.
+
+.. code-block:: text
+
+        s_msi                                         m_int
+          |                                             ^
+     +----v-----+  p1 ops   +-----------+  results  +---+--------+
+     | sk_irm_  +---------->| sk_irm_   +---------->| sk_irm_    |
+     | msi      |<----------+ cache     |           | post       |
+     | slots,   | fill and  | tags, RAM,|           | buffer,    |
+     | arbiter, | replay    | checks,   |           | engines,   |
+     | contain  | requests  | fetches   |           | m_int arb  |
+     +--^---+---+           +--+----+---+           +--+---+-----+
+        |   |  faults          |    | faults           |   | faults
+  inv,  |   +------------+     |    +-----+     +------+   |
+  flip  |                v     |          v     v          v
+     +--+-------+     +-------------------------------+
+     | sk_irm_  +---->|  sk_irm_log: fault queue,     |--> irq
+     | cmd      |     |  ring writes, own interrupt   |
+     +--+-------+     +---------------+---------------+
+        |                             |
+     +--v-----------------------------v------------------------+
+     |  sk_irm_csr: APB4 registers, AXI memory-port arbiter     |
+     +----------------------+----------------------------------+
+                            |            |
+                          s_apb        m_axi
+
+Lookup pipeline
+---------------
+
+Every operation on the entry cache passes through one pipeline with no stall
+inside it. The entry arbiter in ``sk_irm_msi`` gives cycle 0 to one operation
+a cycle. Its order is: command operations, fills, replays, re-lookups of
+parked slots, and new MSIs from the port. ``s_msi_ready`` is registered and
+promises cycle 0 to the port, so the arbiter lowers it for one cycle when an
+internal operation waits, and that operation enters in the following cycle.
+
+.. list-table:: Pipeline
+   :header-rows: 1
+
+   * - cycle
+     - unit
+     - work
+   * - 0
+     - msi
+     - port handshake, format decode, handle add and range check, slot
+       taken, or an internal operation selected; stage-1 registers loaded
+   * - 1
+     - msi, cache
+     - containment compare (msi), epoch taken or flipped (msi), tag compare
+       over the four ways of the set, invalidation of valid bits and stale
+       marking of fetches, tag and valid write of a fill, way choice
+   * - 2
+     - cache
+     - RAM read of the hit way, or RAM write of a fill
+   * - 3
+     - cache
+     - entry from the RAM or from the replay's fetch; present, reserved,
+       source and mode checks; message, posting or fault formed
+   * - 4
+     - cache
+     - results registered: message to the delivery queue, posting to the
+       posting buffer, fault to the log, miss to the fetch engine, slot end
+       to msi
+
+.. list-table:: Operations
+   :header-rows: 1
+
+   * - operation
+     - from
+     - effect
+   * - LOOKUP
+     - port or parked slot
+     - tag compare, then RAM read and checks, or miss
+   * - PASS
+     - port
+     - compatibility pass-through, message from the decoded MSI
+   * - FAULT
+     - port
+     - fault decided in cycle 0 (format or range), carried to cycle 4
+   * - REPLAY
+     - fetch engine
+     - a waiting slot with its fetch's entry, no tag compare
+   * - FILL
+     - fetch engine
+     - tag write in cycle 1, RAM write in cycle 2
+   * - INV
+     - command unit
+     - clears matching valid bits and marks matching fetches stale
+   * - FLIP
+     - command unit
+     - flips the epoch in cycle 1
+
+The queues behind the pipeline are reserved by credit: an operation that can
+produce a message or a posting enters only while ``sk_irm_post`` shows room
+for six more of each (``post_space``). Faults never wait: the log drops what
+it cannot take.
+
+The set index is the handle's bits 5:0 XORed with RID bits {10:8, 2:0}. Tags
+hold the whole handle, because the index alone does not give it back, and
+tags and valid bits sit in flops, so an invalidation compares every tag in
+one cycle. The same handle can sit in two sets when two requesters use it,
+and an invalidation removes both. Each way carries a faulting bit (entry not
+present or with a reserved bit). A fill that faults may take only an invalid
+way or a faulting way, and is not cached when the set has neither. Other fills
+take an invalid way first and then the way of a per-set round-robin pointer.
+
+Fetches
+-------
+
+A miss at cycle 4 joins an open fetch of the same handle, or takes one of the
+eight fetch engines and issues a 16-byte read, or, with every engine busy,
+parks its slot. A parked slot is looked up again when an engine is free. An
+engine holds the handle, the RID of the first miss (for the set index), the
+entry read, a 32-bit mask of waiting slots and a stale bit.
+
+When the read returns, the engine asks for a FILL, and then for one REPLAY per
+waiting slot, lowest slot first. A slot that joins before the last replay is
+added to the mask. The engine stays open to stale marking until its last
+replay has entered, and it is freed then. A stale engine that has not filled
+reads again instead of filling, and one that has filled reads again instead of
+issuing its remaining replays, in both cases keeping its mask. A read error
+skips the fill, and each replay carries the error and faults with TABLE_READ.
+
+Epochs and the completion-wait drain
+------------------------------------
+
+The epoch is one bit in ``sk_irm_msi``. An operation that uses an entry
+(LOOKUP that hits, REPLAY, PASS) takes the epoch in cycle 1 and carries it
+to its end. FLIP toggles it in cycle 1, after every invalidation that entered
+ahead of it. Each unit shows a busy bit per epoch value: ``sk_irm_msi`` for
+stage 1, ``sk_irm_cache`` for stages 2 to 4, and ``sk_irm_post`` for the
+delivery queue, the posting buffer and the engines. Faults end at cycle 4 and
+are not counted. A posting takes merges only of its own epoch, so one busy
+bit per posting is exact. The command unit waits until the epoch has
+changed and the busy bits of the old epoch are all clear.
+
+Containment
+-----------
+
+The containment table in ``sk_irm_msi`` has 32 entries of RID, count and
+contained bit in flops. Cycle 1 compares the operation's RID with every
+contained entry and drops a hit: the slot is freed, ``CONTAIN_DROPS`` counts
+it, and the cache sees the operation killed. A result at cycle 4 of a replay
+with NOT_PRESENT, RESERVED, SOURCE or TABLE_READ updates the count of its RID,
+and the entry that reaches the threshold is contained and reports one fault.
+
+Posting
+-------
+
+``sk_irm_post`` holds a 16-entry posting buffer, 16 engines and the delivery
+queue of eight messages. A posting from cycle 4 compares its word address and
+epoch with every waiting posting and every engine that has not issued its
+AtomicStore, and merges into the match, or takes a free buffer entry. A free
+engine takes the oldest waiting posting whose word has no posting in an
+engine. An engine issues the AtomicStore, waits for its response, issues the
+AtomicLoad, waits for its read beat and write response, and then decides the
+notification, which waits in a four-entry notification queue. The ``m_int``
+arbiter takes the delivery queue, the notification queue and the own message
+round robin.
+
+Unit channels
+-------------
+
+All channels are point to point and registered at their source unless the
+table says otherwise. Handshake channels use valid and ready.
+
+.. list-table:: Stage 1, ``sk_irm_msi`` to ``sk_irm_cache``
+   :header-rows: 1
+
+   * - signal
+     - width
+     - meaning
+   * - ``p1_valid``
+     - 1
+     - an operation is in cycle 1
+   * - ``p1_op``
+     - 3
+     - operation, ``IRM_OP_*``
+   * - ``p1_slot``
+     - 5
+     - slot of LOOKUP, PASS, FAULT, REPLAY
+   * - ``p1_fetch``
+     - 3
+     - engine of REPLAY and FILL
+   * - ``p1_rid``, ``p1_handle``
+     - 16, 16
+     - requester and effective handle; INV base handle in ``p1_handle``
+   * - ``p1_addr``, ``p1_data``
+     - 32, 32
+     - the MSI, for PASS decoding and fault records
+   * - ``p1_code``
+     - 8
+     - fault code of FAULT
+   * - ``p1_count``
+     - 5
+     - INV: log2 of the count, 16 for every handle
+   * - ``p1_kill``
+     - 1
+     - cycle-1 containment drop, combinational in cycle 1
+   * - ``p1_epoch``
+     - 1
+     - epoch taken by the operation, combinational in cycle 1
+
+.. list-table:: ``sk_irm_cache`` to ``sk_irm_msi``
+   :header-rows: 1
+
+   * - signal
+     - width
+     - meaning
+   * - ``req_valid``, ``req_ready``
+     - 1, 1
+     - fill or replay request; ready is the grant, and the operation is in
+       cycle 1 in the next cycle
+   * - ``req_op``, ``req_fetch``, ``req_slot``
+     - 3, 3, 5
+     - FILL or REPLAY, engine, slot of a replay
+   * - ``fetch_free``
+     - 1
+     - an engine is free, so a parked slot may be looked up again
+   * - ``p4_valid``, ``p4_result``, ``p4_slot``
+     - 1, 3, 5
+     - result of an interrupt operation in cycle 4, ``IRM_RES_*``
+   * - ``p4_replay``, ``p4_code``, ``p4_rid``, ``p4_handle``
+     - 1, 8, 16, 16
+     - for containment counting
+   * - ``cache_busy``
+     - 2
+     - stages 2 to 4 hold an operation of epoch 0 or 1
+
+.. list-table:: ``sk_irm_cache`` to ``sk_irm_post`` and ``sk_irm_log`` (cycle 4)
+   :header-rows: 1
+
+   * - signal
+     - width
+     - meaning
+   * - ``dq_valid``, ``dq_dest``, ``dq_vector``, ``dq_kind``, ``dq_epoch``
+     - 1, 32, 8, 2, 1
+     - message for the delivery queue, never refused
+   * - ``pb_valid``, ``pb_word``, ``pb_bit``, ``pb_urgent``, ``pb_epoch``
+     - 1, 49, 6, 1, 1
+     - posting: word address bits 51:3, bit in the word, urgent, epoch;
+       never refused
+   * - ``pb_rid``, ``pb_handle``
+     - 16, 16
+     - for a DESC_ACCESS record
+   * - ``pf_valid``, ``pf_code``, ``pf_rid``, ``pf_handle``, ``pf_info``
+     - 1, 8, 16, 16, 64
+     - fault of an interrupt, never refused
+
+.. list-table:: Other unit channels
+   :header-rows: 1
+
+   * - signal
+     - from, to
+     - meaning
+   * - ``post_space``
+     - post, msi
+     - room for six more messages and six more postings
+   * - ``post_busy[1:0]``
+     - post, cmd
+     - the delivery queue, buffer or an engine holds an item of that epoch
+   * - ``own_valid``, ``own_ready``, ``own_dest``, ``own_vector``,
+       ``own_kind``
+     - log, post
+     - own interrupt message
+   * - ``df_valid``, ``df_rid``, ``df_handle``, ``df_addr``
+     - post, log
+     - DESC_ACCESS fault, never refused
+   * - ``cop_valid``, ``cop_ready``, ``cop_op``, ``cop_handle``,
+       ``cop_count``
+     - cmd, msi
+     - INV or FLIP into the pipeline
+   * - ``rel_valid``, ``rel_ready``, ``rel_rid``
+     - cmd, msi
+     - release-device
+   * - ``epoch``, ``msi_busy[1:0]``
+     - msi, cmd
+     - current epoch, stage 1 holds an operation of that epoch
+   * - ``xf_valid``, ``xf_rid``, ``xf_handle``
+     - msi, log
+     - CONTAINED fault, never refused
+   * - ``cf_valid``, ``cf_code``, ``cf_index``
+     - cmd, log
+     - command fault, never refused
+   * - ``ev_cwait``, ``ev_halted``, ``ev_contain``
+     - cmd, cmd, msi to log
+     - one-cycle events that set ``IRQ_STATUS`` bits
+   * - ``fetch_ar_*``, ``fetch_r_*``
+     - cache, csr
+     - entry reads: valid, ready, engine, address; read beat with engine,
+       data and error
+   * - ``cmd_ar_*``, ``cmd_r_*``, ``cmd_aw_*``, ``cmd_b_*``
+     - cmd, csr
+     - command read and completion store (address and 32-bit data)
+   * - ``eng_aw_*``, ``eng_r_*``, ``eng_b_*``
+     - post, csr
+     - atomics: engine, address, ``awatop``, 64-bit operand; read beat with
+       engine, 128-bit data and error; write response with engine and error
+   * - ``log_aw_*``, ``log_b_*``
+     - log, csr
+     - record write (address and 128-bit data), write response with error
+   * - ``cfg_*``, ``st_*``
+     - csr to units, units to csr
+     - register fields, status and event pulses
+
+The memory-port arbiter in ``sk_irm_csr`` takes the read sources (fetches and
+command reads) round robin on the AR channel, and the write sources (engines,
+completion store and log) round robin on AW and W, issuing the address and
+data of one write together. Every source owns its AXI IDs and has at most one
+transaction outstanding per ID, which is its credit, so no source can take
+another's. The guard keeps one read and one write bit per ID and drops a
+response that finds its bit clear.
+
+Reset
+-----
+
+Every control register of every unit is reset, and the top level holds the
+port handshakes low while ``rst_n`` is low. The RAM of the entry cache is not
+reset: a way is read only when its valid bit, which is reset, is set.
