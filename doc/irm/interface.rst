@@ -845,9 +845,12 @@ Outcomes where operations meet
      - served from the cycle-1 entry after the release
    * - two faults with equal code, RID and handle
      - merged into one record while the first is not yet written
-   * - command faults and interrupt faults
-     - logged in the order in which they arise; at most one of each per cycle,
-       in the order interrupt, posting, containment, command
+   * - faults of the pipeline, of postings, of containment and of commands
+     - a fault of the pipeline enters the queue of records in the cycle it
+       arises; each other source holds one fault and enters it in a cycle
+       with no fault of a source before it in the order pipeline, posting,
+       containment, command; a fault that finds the held fault of its own
+       source still waiting is dropped as if the queue were full
    * - notification, remapped message and own message
      - round robin on ``m_int``, order free
    * - reset and outstanding AXI transactions
