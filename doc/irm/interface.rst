@@ -519,7 +519,9 @@ incrementing REPEAT. A record whose REPEAT is 255 takes no more merges.
 
 A fault is dropped and counted in ``LOG_DROPS`` when ``CTRL.LOG_EN`` is 0,
 when the ring is full at the time the record would be written, or when the
-block's queue of records is full. The last two also set
+block's queue of records is full. A dropped record counts REPEAT + 1, once
+for every fault merged into it. Records waiting when ``CTRL.LOG_EN`` is
+cleared are dropped and counted. The last two also set
 ``STATUS.LOG_OVERFLOW`` and ``IRQ_STATUS.OVERFLOW``. A full log never holds
 an interrupt, the lookup pipeline or a command. An error response on a record
 write drops that record, counts it in ``LOG_DROPS``, sets
@@ -592,9 +594,9 @@ completes. ``STATUS.CMD_BUSY`` is 1 while a command is read or in progress.
        115:64 store address (4-byte aligned)
 
 Every bit not named for the opcode must be 0. An opcode not in the table, a
-reserved bit set, a count above 16 or a misaligned handle base or store
-address makes the command illegal. The store address and data of a completion
-wait with S 0 are ignored.
+reserved bit set, a count above 16, a misaligned handle base, or a misaligned
+store address with S 1 makes the command illegal. The store address and data
+of a completion wait with S 0 are ignored, alignment included.
 
 An illegal command, or an error response on the read of a command, halts the
 ring: ``CMD_HEAD`` stays at the command, ``STATUS.CMD_HALTED`` and
