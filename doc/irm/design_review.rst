@@ -1,0 +1,70 @@
+Interrupt remapper design review
+================================
+
+The plan of the remapper was reviewed before design work by a reviewer who
+had only the requirements and the plan, and who worked concrete cases through
+it. Five faults were found, and each is fixed in the architecture and the
+interface specification. The reviewer also recomputed four budgets and found
+them sound: a remapped hit presents ``m_int_valid`` in cycle 5, 16 engines
+give about 0.078 postings a cycle against 0.06 at 100 cycles of memory
+latency, each pipeline stage fits a 2.5 ns cycle, and one AXI ID per engine
+meets the ID rule of atomic transactions. Tests are named with their suite
+(``dv/irm/top``) and described in the test plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 32 16
+
+   * - id
+     - failing case
+     - severity
+     - fix, or reason for none
+     - test or run
+   * - M1
+     - Three MSIs coalesce on one fetch of handle H. The fill lands, fills of
+       other fetches delay the replays, and invalidate-entries for H takes
+       effect. The stale mark only stopped fills, so the replays, whose
+       slots had moved to the new epoch, post with the old entry after the
+       completion wait has finished and the descriptor has been freed.
+     - high
+     - A fill writes its tag in cycle 1, where invalidations apply. A fetch
+       stays open to stale marking until its last replay has passed cycle 1,
+       and replays of a stale fetch read the entry again.
+     - top ``fill_replay_invalidate``, the invalidation model
+   * - M2
+     - A device storms one valid posted vector. Each engine issues its first
+       atomic a cycle after taking an interrupt, so nothing merges, all 16
+       engines are held for about 205 cycles, the queue fills and every
+       device drops to about 0.08 interrupts a cycle.
+     - high
+     - A 16-entry posting buffer, merging into any posting that has not
+       issued its first atomic, at most one posting per descriptor word in
+       progress, and the oldest eligible posting to a free engine.
+     - top ``posted_storm_isolation``, the posting model
+   * - M3
+     - With SN set, a non-urgent posting sets ON and sends nothing, and an
+       urgent posting then sees ON set and sends nothing either. A merge
+       that ORs in only the vector bit loses the urgent bit the same way.
+     - medium
+     - An urgent posting notifies whenever the old SN is set, and merges OR
+       in the urgent bit.
+     - top ``urgent_under_sn``, the posting model
+   * - M4
+     - A device sends an MSI every 15 cycles, each on a new not-present
+       handle, below a containment limit counted in slots held, and aims the
+       handles at one set at a time, so its faulting entries evict others'
+       entries, their misses back up on the one free engine and the port
+       stalls for everyone.
+     - high
+     - Containment counts faulting fetches per requester over a window, in a
+       32-entry table in flops. A faulting entry takes only an invalid or a
+       faulting way.
+     - top ``fault_isolation_bad_handles``, ``fault_isolation_cycling``
+   * - M5
+     - A contained device's bit in a 65,536-bit RAM survives a reset in
+       mid-traffic, so after reset its MSIs are dropped with no logged cause,
+       and from a random start any requester can read as contained.
+     - medium
+     - The containment table is 32 entries in flops, cleared by reset, and
+       no RAM holds control state that reset must clear.
+     - top ``reset_contained_device``
