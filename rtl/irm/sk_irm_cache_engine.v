@@ -1,0 +1,153 @@
+`include "sk_irm_defs.vh"
+
+module sk_irm_cache_engine (
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire                     alloc,
+    input  wire [`IRM_HANDLE_W-1:0] alloc_handle,
+    input  wire [   `IRM_SET_W-1:0] alloc_set,
+    input  wire                     join_slot,
+    input  wire [   `IRM_SLOTS-1:0] join_bit,
+    input  wire                     take_replay,
+    input  wire [   `IRM_SLOTS-1:0] take_bit,
+    input  wire                     take_fill,
+    input  wire                     back_slot,
+    input  wire [   `IRM_SLOTS-1:0] back_bit,
+    input  wire                     held,
+    input  wire                     in_cycle1,
+    input  wire                     inv,
+    input  wire [`IRM_HANDLE_W-1:0] inv_handle,
+    input  wire [`IRM_HANDLE_W-1:0] inv_mask,
+    input  wire                     read_take,
+    input  wire                     beat,
+    input  wire                     beat_error,
+    input  wire                     beat_bad,
+    input  wire [ `IRM_ENTRY_W-1:0] beat_data,
+    output wire                     open,
+    output wire                     want_read,
+    output wire                     want_fill,
+    output wire                     want_replay,
+    output wire                     stale,
+    output wire [`IRM_HANDLE_W-1:0] handle,
+    output wire [   `IRM_SET_W-1:0] set,
+    output wire [   `IRM_SLOTS-1:0] mask,
+    output wire [ `IRM_ENTRY_W-1:0] entry,
+    output wire                     error,
+    output wire                     bad
+);
+
+  localparam SLOTS = `IRM_SLOTS;
+  localparam STATE_W = 3;
+  localparam [STATE_W-1:0] ST_IDLE = 3'd0;
+  localparam [STATE_W-1:0] ST_READ = 3'd1;
+  localparam [STATE_W-1:0] ST_WAIT = 3'd2;
+  localparam [STATE_W-1:0] ST_FILL = 3'd3;
+  localparam [STATE_W-1:0] ST_REPLAY = 3'd4;
+
+  reg [STATE_W-1:0] state_reg;
+  reg [STATE_W-1:0] state_next;
+  reg stale_reg;
+  reg [SLOTS-1:0] mask_reg;
+  reg [`IRM_HANDLE_W-1:0] handle_reg;
+  reg [`IRM_SET_W-1:0] set_reg;
+  reg [`IRM_ENTRY_W-1:0] entry_reg;
+  reg error_reg;
+  reg bad_reg;
+
+  wire                     inv_hit = inv && (state_reg != ST_IDLE) &&
+      (((handle_reg ^ inv_handle) & inv_mask) == {`IRM_HANDLE_W{1'b0}});
+  wire stale_now = stale_reg || inv_hit;
+  wire keep = beat && (state_reg == ST_WAIT) && !stale_now;
+
+  wire [        SLOTS-1:0] mask_next = (mask_reg & ~({SLOTS{take_replay}} & take_bit)) |
+      ({SLOTS{join_slot}} & join_bit) | ({SLOTS{back_slot}} & back_bit);
+
+  // a stale engine reads again only once none of its operations is between
+  // the request and cycle 1, so that each of them meets the stale bit there
+  wire filled = (state_reg == ST_FILL) || (state_reg == ST_REPLAY);
+  wire quiet = !held && !in_cycle1;
+  wire reread = stale_reg && filled && quiet && ((|mask_reg) || join_slot);
+  wire close = (state_reg == ST_REPLAY) && !(|mask_reg) && !held && !back_slot && !join_slot;
+
+  always @(*) begin
+    state_next = state_reg;
+    case (state_reg)
+      ST_IDLE: begin
+        if (alloc) begin
+          state_next = ST_READ;
+        end
+      end
+      ST_READ: begin
+        if (read_take) begin
+          state_next = ST_WAIT;
+        end
+      end
+      ST_WAIT: begin
+        if (beat) begin
+          state_next = stale_now ? ST_READ : beat_error ? ST_REPLAY : ST_FILL;
+        end
+      end
+      ST_FILL: begin
+        if (reread) begin
+          state_next = ST_READ;
+        end else if (take_fill) begin
+          state_next = ST_REPLAY;
+        end
+      end
+      ST_REPLAY: begin
+        if (close) begin
+          state_next = ST_IDLE;
+        end else if (reread) begin
+          state_next = ST_READ;
+        end
+      end
+      default: begin
+        state_next = ST_IDLE;
+      end
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= ST_IDLE;
+      stale_reg <= 1'b0;
+      mask_reg  <= {SLOTS{1'b0}};
+    end else begin
+      state_reg <= state_next;
+      mask_reg  <= mask_next;
+
+      // an invalidation in the cycle of the read's issue keeps the mark, so the
+      // engine may read once more than needed
+      if (close) begin
+        stale_reg <= 1'b0;
+      end else begin
+        stale_reg <= inv_hit || (stale_reg && !read_take);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (alloc) begin
+      handle_reg <= alloc_handle;
+      set_reg    <= alloc_set;
+    end
+    if (keep) begin
+      entry_reg <= beat_data;
+      error_reg <= beat_error;
+      bad_reg   <= beat_bad;
+    end
+  end
+
+  assign open = state_reg != ST_IDLE;
+  assign want_read = state_reg == ST_READ;
+  assign want_fill = (state_reg == ST_FILL) && !stale_reg;
+  assign want_replay = (state_reg == ST_REPLAY) && !stale_reg && (|mask_reg);
+  assign stale = stale_reg;
+  assign handle = handle_reg;
+  assign set = set_reg;
+  assign mask = mask_reg;
+  assign entry = entry_reg;
+  assign error = error_reg;
+  assign bad = bad_reg;
+
+endmodule

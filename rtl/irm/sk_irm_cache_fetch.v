@@ -1,0 +1,303 @@
+`include "sk_irm_defs.vh"
+
+module sk_irm_cache_fetch (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       c1_fill,
+    input  wire                       c1_replay,
+    input  wire                       c1_kill,
+    input  wire [   `IRM_FETCH_W-1:0] c1_fetch,
+    input  wire [    `IRM_SLOT_W-1:0] c1_slot,
+    input  wire                       c1_inv,
+    input  wire [  `IRM_HANDLE_W-1:0] c1_inv_handle,
+    input  wire [  `IRM_HANDLE_W-1:0] c1_inv_mask,
+    output wire                       c1_stale,
+    output wire [  `IRM_HANDLE_W-1:0] c1_handle,
+    output wire [     `IRM_SET_W-1:0] c1_set,
+    output wire                       c1_bad,
+    input  wire [   `IRM_FETCH_W-1:0] c2_fetch,
+    output wire [   `IRM_ENTRY_W-1:0] c2_entry,
+    input  wire                       c3_miss,
+    input  wire [    `IRM_SLOT_W-1:0] c3_slot,
+    input  wire [  `IRM_HANDLE_W-1:0] c3_handle,
+    input  wire [     `IRM_SET_W-1:0] c3_set,
+    input  wire [   `IRM_FETCH_W-1:0] c3_fetch,
+    output wire                       c3_wait,
+    output wire [   `IRM_ENTRY_W-1:0] c3_entry,
+    output wire                       c3_error,
+    output wire                       req_valid,
+    input  wire                       req_ready,
+    output wire [      `IRM_OP_W-1:0] req_op,
+    output wire [   `IRM_FETCH_W-1:0] req_fetch,
+    output wire [    `IRM_SLOT_W-1:0] req_slot,
+    output wire                       fetch_free,
+    output wire                       fetch_ar_valid,
+    input  wire                       fetch_ar_ready,
+    output wire [   `IRM_FETCH_W-1:0] fetch_ar_engine,
+    output wire [      `IRM_PA_W-1:0] fetch_ar_addr,
+    input  wire                       fetch_r_valid,
+    input  wire [   `IRM_FETCH_W-1:0] fetch_r_engine,
+    input  wire [`IRM_AXI_DATA_W-1:0] fetch_r_data,
+    input  wire                       fetch_r_error,
+    input  wire [               39:0] cfg_table_base
+);
+
+  localparam FETCHES = `IRM_FETCHES;
+  localparam FETCH_W = `IRM_FETCH_W;
+  localparam SLOTS = `IRM_SLOTS;
+  localparam SLOT_W = `IRM_SLOT_W;
+  localparam HANDLE_W = `IRM_HANDLE_W;
+  localparam SET_W = `IRM_SET_W;
+  localparam ENTRY_W = `IRM_ENTRY_W;
+  localparam PA_W = `IRM_PA_W;
+  localparam BASE_W = 40;
+  localparam PAGE_SHIFT = 12;
+  localparam ENTRY_SHIFT = 4;
+  localparam PAGE_HANDLE_W = PAGE_SHIFT - ENTRY_SHIFT;
+  localparam UPPER_HANDLE_W = HANDLE_W - PAGE_HANDLE_W;
+  localparam BASE_HIGH_W = BASE_W - UPPER_HANDLE_W;
+
+  function [FETCH_W-1:0] fetch_index;
+    input [FETCHES-1:0] onehot;
+    integer i;
+    begin
+      fetch_index = {FETCH_W{1'b0}};
+      for (i = 0; i < FETCHES; i = i + 1) begin
+        if (onehot[i]) begin
+          fetch_index = fetch_index | i[FETCH_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  function [SLOT_W-1:0] slot_index;
+    input [SLOTS-1:0] onehot;
+    integer i;
+    begin
+      slot_index = {SLOT_W{1'b0}};
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        if (onehot[i]) begin
+          slot_index = slot_index | i[SLOT_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // engine outputs
+  wire [         FETCHES-1:0] open;
+  wire [         FETCHES-1:0] want_read;
+  wire [         FETCHES-1:0] want_fill;
+  wire [         FETCHES-1:0] want_replay;
+  wire [         FETCHES-1:0] stale;
+  wire [         FETCHES-1:0] error;
+  wire [         FETCHES-1:0] bad;
+  wire [FETCHES*HANDLE_W-1:0] handle;
+  wire [   FETCHES*SET_W-1:0] set;
+  wire [   FETCHES*SLOTS-1:0] mask;
+  wire [ FETCHES*ENTRY_W-1:0] entry;
+
+  // request register
+  reg                         req_valid_reg;
+  reg  [       `IRM_OP_W-1:0] req_op_reg;
+  reg  [         FETCH_W-1:0] req_fetch_reg;
+  reg  [          SLOT_W-1:0] req_slot_reg;
+
+  // read address register
+  reg                         ar_valid_reg;
+  reg  [         FETCH_W-1:0] ar_engine_reg;
+  reg  [            PA_W-1:0] ar_addr_reg;
+
+  // a miss joins the open fetch of its handle, else takes a free one
+  wire [         FETCHES-1:0] same;
+  wire [         FETCHES-1:0] idle = ~open;
+  wire [         FETCHES-1:0] idle_first = idle & (~idle + 1'b1);
+  wire                        join_open = |same;
+  wire [         FETCHES-1:0] alloc = {FETCHES{c3_miss && !join_open}} & idle_first;
+  wire [         FETCHES-1:0] join_slot = {FETCHES{c3_miss}} & (join_open ? same : idle_first);
+  wire [           SLOTS-1:0] c3_bit = {{(SLOTS - 1) {1'b0}}, 1'b1} << c3_slot;
+
+  assign c3_wait = c3_miss && (join_open || (|idle));
+  assign fetch_free = |idle;
+
+  // fills ahead of replays, round robin within each
+  wire               req_load_slot = !req_valid_reg || req_ready;
+  wire [FETCHES-1:0] req_want = (|want_fill) ? want_fill : want_replay;
+  wire [FETCHES-1:0] req_grant;
+  wire               req_load = req_load_slot && (|req_want);
+
+  sk_rr_arb #(
+      .N(FETCHES)
+  ) u_req_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (req_want),
+      .advance(req_load),
+      .grant  (req_grant)
+  );
+
+  reg [SLOTS-1:0] grant_mask;
+  integer k;
+
+  always @(*) begin
+    grant_mask = {SLOTS{1'b0}};
+    for (k = 0; k < FETCHES; k = k + 1) begin
+      grant_mask = grant_mask | ({SLOTS{req_grant[k]}} & mask[k*SLOTS+:SLOTS]);
+    end
+  end
+
+  wire               req_is_fill = |want_fill;
+  wire [  SLOTS-1:0] take_bit = grant_mask & (~grant_mask + 1'b1);
+  wire [FETCHES-1:0] take_fill = {FETCHES{req_load && req_is_fill}} & req_grant;
+  wire [FETCHES-1:0] take_replay = {FETCHES{req_load && !req_is_fill}} & req_grant;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_valid_reg <= 1'b0;
+    end else if (req_load_slot) begin
+      req_valid_reg <= |req_want;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (req_load) begin
+      req_op_reg    <= req_is_fill ? `IRM_OP_FILL : `IRM_OP_REPLAY;
+      req_fetch_reg <= fetch_index(req_grant);
+      req_slot_reg  <= slot_index(take_bit);
+    end
+  end
+
+  // read address
+  wire ar_load_slot = !ar_valid_reg || fetch_ar_ready;
+  wire [FETCHES-1:0] ar_grant;
+  wire ar_load = ar_load_slot && (|want_read);
+  wire [FETCH_W-1:0] ar_index = fetch_index(ar_grant);
+  reg [HANDLE_W-1:0] ar_handle;
+  integer j;
+
+  always @(*) begin
+    ar_handle = {HANDLE_W{1'b0}};
+    for (j = 0; j < FETCHES; j = j + 1) begin
+      ar_handle = ar_handle | ({HANDLE_W{ar_grant[j]}} & handle[j*HANDLE_W+:HANDLE_W]);
+    end
+  end
+
+  // the handle's upper bits add into the low base bits, and their carry picks
+  // the base above them or its increment
+  wire [UPPER_HANDLE_W:0] ar_page = {1'b0, cfg_table_base[UPPER_HANDLE_W-1:0]} +
+      {1'b0, ar_handle[HANDLE_W-1:PAGE_HANDLE_W]};
+  wire [BASE_HIGH_W-1:0] base_high = cfg_table_base[BASE_W-1:UPPER_HANDLE_W];
+  wire [BASE_HIGH_W-1:0] base_high_next = base_high + 1'b1;
+  wire [PA_W-1:0] ar_addr = {
+    ar_page[UPPER_HANDLE_W] ? base_high_next : base_high,
+    ar_page[UPPER_HANDLE_W-1:0],
+    ar_handle[PAGE_HANDLE_W-1:0],
+    {ENTRY_SHIFT{1'b0}}
+  };
+
+  sk_rr_arb #(
+      .N(FETCHES)
+  ) u_ar_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (want_read),
+      .advance(ar_load),
+      .grant  (ar_grant)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_valid_reg <= 1'b0;
+    end else if (ar_load_slot) begin
+      ar_valid_reg <= |want_read;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ar_load) begin
+      ar_engine_reg <= ar_index;
+      ar_addr_reg   <= ar_addr;
+    end
+  end
+
+  // read beat
+  wire beat_present;
+  wire beat_reserved;
+
+  sk_irm_cache_check u_beat_check (
+      .entry   (fetch_r_data),
+      .present (beat_present),
+      .reserved(beat_reserved)
+  );
+
+  wire beat_bad = !beat_present || beat_reserved;
+
+  // a replay that meets its engine stale in cycle 1 puts its slot back
+  wire c1_op = c1_fill || c1_replay;
+  wire c1_back = c1_replay && c1_stale && !c1_kill;
+  wire [SLOTS-1:0] c1_bit = {{(SLOTS - 1) {1'b0}}, 1'b1} << c1_slot;
+
+  genvar f;
+  generate
+    for (f = 0; f < FETCHES; f = f + 1) begin : g_engine
+      wire [FETCH_W-1:0] index = f;
+
+      assign same[f] = open[f] && (handle[f*HANDLE_W+:HANDLE_W] == c3_handle);
+
+      sk_irm_cache_engine u_engine (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .alloc       (alloc[f]),
+          .alloc_handle(c3_handle),
+          .alloc_set   (c3_set),
+          .join_slot   (join_slot[f]),
+          .join_bit    (c3_bit),
+          .take_replay (take_replay[f]),
+          .take_bit    (take_bit),
+          .take_fill   (take_fill[f]),
+          .back_slot   (c1_back && (c1_fetch == index)),
+          .back_bit    (c1_bit),
+          .held        (req_valid_reg && (req_fetch_reg == index)),
+          .in_cycle1   (c1_op && (c1_fetch == index)),
+          .inv         (c1_inv),
+          .inv_handle  (c1_inv_handle),
+          .inv_mask    (c1_inv_mask),
+          .read_take   (ar_load && ar_grant[f]),
+          .beat        (fetch_r_valid && (fetch_r_engine == index)),
+          .beat_error  (fetch_r_error),
+          .beat_bad    (beat_bad),
+          .beat_data   (fetch_r_data),
+          .open        (open[f]),
+          .want_read   (want_read[f]),
+          .want_fill   (want_fill[f]),
+          .want_replay (want_replay[f]),
+          .stale       (stale[f]),
+          .handle      (handle[f*HANDLE_W+:HANDLE_W]),
+          .set         (set[f*SET_W+:SET_W]),
+          .mask        (mask[f*SLOTS+:SLOTS]),
+          .entry       (entry[f*ENTRY_W+:ENTRY_W]),
+          .error       (error[f]),
+          .bad         (bad[f])
+      );
+    end
+  endgenerate
+
+  // engine fields by stage. A replay reads its engine's entry in cycle 3, which
+  // is safe because the engine takes no new beat until at least two cycles
+  // after its last replay has passed cycle 1.
+  assign c1_stale = stale[c1_fetch];
+  assign c1_handle = handle[c1_fetch*HANDLE_W+:HANDLE_W];
+  assign c1_set = set[c1_fetch*SET_W+:SET_W];
+  assign c1_bad = bad[c1_fetch];
+  assign c2_entry = entry[c2_fetch*ENTRY_W+:ENTRY_W];
+  assign c3_entry = entry[c3_fetch*ENTRY_W+:ENTRY_W];
+  assign c3_error = error[c3_fetch];
+
+  assign req_valid = req_valid_reg;
+  assign req_op = req_op_reg;
+  assign req_fetch = req_fetch_reg;
+  assign req_slot = req_slot_reg;
+  assign fetch_ar_valid = ar_valid_reg;
+  assign fetch_ar_engine = ar_engine_reg;
+  assign fetch_ar_addr = ar_addr_reg;
+
+endmodule
