@@ -102,8 +102,10 @@ module sk_irm_csr (
 
   function [31:0] merge;
     input [31:0] old;
+    input [31:0] strobe_mask;
+    input [31:0] value;
     begin
-      merge = (old & ~mask) | wdata;
+      merge = (old & ~strobe_mask) | value;
     end
   endfunction
 
@@ -164,24 +166,40 @@ module sk_irm_csr (
   // register writes at the end of the access phase, merged by byte strobe;
   // each merged word is wider than the field it updates
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] ctrl_merged = merge({{(32 - CTRL_W) {1'b0}}, ctrl_reg});
-  wire [31:0] irq_enable_merged = merge({{(32 - `IRM_IRQ_W) {1'b0}}, irq_enable_reg});
-  wire [31:0] msg_dest_merged = merge(msg_dest_reg);
-  wire [31:0] msg_vector_merged = merge({{(32 - MSG_VECTOR_W) {1'b0}}, msg_vector_reg});
-  wire [31:0] table_lo_merged = merge({table_lo_reg, 12'd0});
-  wire [31:0] table_hi_merged = merge({12'd0, table_hi_reg});
-  wire [31:0] table_size_merged = merge({{(32 - `IRM_TABLE_SIZE_W) {1'b0}}, table_size_reg});
-  wire [31:0] cmd_lo_merged = merge({cmd_lo_reg, 12'd0});
-  wire [31:0] cmd_hi_merged = merge({12'd0, cmd_hi_reg});
-  wire [31:0] cmd_size_merged = merge({{(32 - `IRM_RING_SIZE_W) {1'b0}}, cmd_size_reg});
-  wire [31:0] cmd_tail_merged = merge({{(32 - `IRM_RING_INDEX_W) {1'b0}}, cmd_tail_reg});
-  wire [31:0] log_lo_merged = merge({log_lo_reg, 12'd0});
-  wire [31:0] log_hi_merged = merge({12'd0, log_hi_reg});
-  wire [31:0] log_size_merged = merge({{(32 - `IRM_RING_SIZE_W) {1'b0}}, log_size_reg});
-  wire [31:0] log_head_merged = merge({{(32 - `IRM_RING_INDEX_W) {1'b0}}, log_head_reg});
-  wire [31:0] contain_merged = merge(contain_reg);
-  wire [31:0] cmd_head_merged = merge({{(32 - `IRM_RING_INDEX_W) {1'b0}}, st_cmd_head});
-  wire [31:0] log_tail_merged = merge({{(32 - `IRM_RING_INDEX_W) {1'b0}}, st_log_tail});
+  wire [31:0] ctrl_merged = merge({{(32 - CTRL_W) {1'b0}}, ctrl_reg}, mask, wdata);
+  wire [31:0] irq_enable_merged = merge({{(32 - `IRM_IRQ_W) {1'b0}}, irq_enable_reg}, mask, wdata);
+  wire [31:0] msg_dest_merged = merge(msg_dest_reg, mask, wdata);
+  wire [31:0] msg_vector_merged = merge(
+      {{(32 - MSG_VECTOR_W) {1'b0}}, msg_vector_reg}, mask, wdata
+  );
+  wire [31:0] table_lo_merged = merge({table_lo_reg, 12'd0}, mask, wdata);
+  wire [31:0] table_hi_merged = merge({12'd0, table_hi_reg}, mask, wdata);
+  wire [31:0] table_size_merged = merge(
+      {{(32 - `IRM_TABLE_SIZE_W) {1'b0}}, table_size_reg}, mask, wdata
+  );
+  wire [31:0] cmd_lo_merged = merge({cmd_lo_reg, 12'd0}, mask, wdata);
+  wire [31:0] cmd_hi_merged = merge({12'd0, cmd_hi_reg}, mask, wdata);
+  wire [31:0] cmd_size_merged = merge(
+      {{(32 - `IRM_RING_SIZE_W) {1'b0}}, cmd_size_reg}, mask, wdata
+  );
+  wire [31:0] cmd_tail_merged = merge(
+      {{(32 - `IRM_RING_INDEX_W) {1'b0}}, cmd_tail_reg}, mask, wdata
+  );
+  wire [31:0] log_lo_merged = merge({log_lo_reg, 12'd0}, mask, wdata);
+  wire [31:0] log_hi_merged = merge({12'd0, log_hi_reg}, mask, wdata);
+  wire [31:0] log_size_merged = merge(
+      {{(32 - `IRM_RING_SIZE_W) {1'b0}}, log_size_reg}, mask, wdata
+  );
+  wire [31:0] log_head_merged = merge(
+      {{(32 - `IRM_RING_INDEX_W) {1'b0}}, log_head_reg}, mask, wdata
+  );
+  wire [31:0] contain_merged = merge(contain_reg, mask, wdata);
+  wire [31:0] cmd_head_merged = merge(
+      {{(32 - `IRM_RING_INDEX_W) {1'b0}}, st_cmd_head}, mask, wdata
+  );
+  wire [31:0] log_tail_merged = merge(
+      {{(32 - `IRM_RING_INDEX_W) {1'b0}}, st_log_tail}, mask, wdata
+  );
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
