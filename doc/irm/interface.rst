@@ -382,7 +382,14 @@ AtomicLoad. A notification follows its posting and is not part of it.
 
 An error response on the AtomicStore ends the posting with a DESC_ACCESS
 fault, and its AtomicLoad is not issued. An error on the AtomicLoad ends the
-posting with a DESC_ACCESS fault. Neither sends a notification.
+posting with a DESC_ACCESS fault. Neither sends a notification. The memory
+system must leave the word unchanged when an atomic returns an error, because
+an ON set by a failed AtomicLoad would silence every later posting of the
+descriptor. Bits set by an AtomicStore whose AtomicLoad then fails stay
+pending without a notification, and software finds them at its next run.
+
+A notification that has been decided is never dropped. It waits in the block
+until its ``m_int`` handshake, however long ``m_int_ready`` stays low.
 
 Merging and order of postings
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -412,9 +419,12 @@ Software that clears SN must then read ON. ON is also set by postings while SN
 is set, and a notification was then suppressed, so a set ON found after
 clearing SN means that pending bits may wait for a notification that will not
 come, and software must handle them as if notified. The same holds after a
-change of NDST or NV (a migration): a notification already sent carries the
-old values, so after the change software must look at ON and the pending
-words on behalf of the new destination.
+change of NDST or NV (a migration): a notification already sent, or decided
+and still waiting in the block, carries the old values. Software therefore
+moves the virtual CPU first, then changes NV and NDST with a
+compare-and-swap of the whole control word, and then reads ON and, if it is
+set, handles the pending words on behalf of the new destination. SN, NV and
+NDST are changed only by compare-and-swap of the whole control word.
 
 Faults
 ------
