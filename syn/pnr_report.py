@@ -82,7 +82,7 @@ def unit_passes(figures):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", required=True, help="folder with one subfolder a unit")
-    parser.add_argument("--block", required=True, help="top module of the gate-level runs")
+    parser.add_argument("--block", help="top module of the gate-level runs, if they ran")
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
@@ -109,7 +109,8 @@ def main():
 
     # gate-level runs of the whole block
     print()
-    for name, label in (("smoke", "gate-level smoke_s2_walk"), ("xstart", "reset from unknown state")):
+    gate_runs = (("smoke", "gate-level smoke_s2_walk"), ("xstart", "reset from unknown state"))
+    for name, label in gate_runs if args.block else ():
         try:
             status = read_status(os.path.join(args.build, args.block, f"{name}.status"))
         except Missing as error:

@@ -10,12 +10,21 @@ import subprocess
 import sys
 import time
 
+# bench lists of dv/run_tests.py, with no bytecode left in the tree
+sys.dont_write_bytecode = True
+sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+from run_tests import BLOCKS, benches, passed  # noqa: E402
+
 LIMIT = 90.0
 SECTIONS = ["Tests", "Line and branch coverage", "Cover points", "Exclusions"]
-COVER_FILE = "dv/cov/sk_cover.sv"
 EXCLUSIONS = "dv/cov/exclusions.txt"
-KNOWN_MISSES = "dv/cov/known_misses.txt"
-TEST_PLAN = "doc/test_plan.rst"
+
+# covergroups bound into each block's benches, the plan that lists them and
+# the misses that are known issues
+PLANS = {
+    "iommu": ("dv/cov/sk_cover.sv", "doc/test_plan.rst", "dv/cov/known_misses.txt"),
+    "irm": ("dv/cov/sk_irm_cover.sv", "doc/irm/test_plan.rst", "dv/cov/irm_known_misses.txt"),
+}
 
 VERILATOR = [
     "verilator", "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
@@ -29,29 +38,13 @@ VERILATOR = [
 ]
 
 
-def benches():
-    found = []
-    for path in sorted(glob.glob("dv/unit/*/tb.f")):
-        name = os.path.basename(os.path.dirname(path))
-        found.append(("unit", name, path, f"tb_{name}", [(name, "1", False)]))
-    for path in sorted(glob.glob("dv/*/tests.txt")):
-        suite = os.path.basename(os.path.dirname(path))
-        tests = []
-        for line in open(path):
-            words = line.split("#")[0].split()
-            if words:
-                tests.append((words[0], words[1], len(words) > 2 and words[2] == "known"))
-        found.append((suite, suite, f"dv/{suite}/tb.f", f"tb_{suite}", tests))
-    return found
-
-
-def build(bench, root, make_jobs):
+def build(block, bench, root, make_jobs):
     kind, name, filelist, top, _ = bench
-    folder = os.path.join(root, f"{kind}_{name}" if kind == "unit" else name)
+    folder = os.path.join(root, f"{kind}_{name}" if kind.endswith("unit") else kind)
     os.makedirs(folder, exist_ok=True)
     log = os.path.join(folder, "build.log")
-    command = VERILATOR + ["-j", str(make_jobs), "--top-module", top, "-f", filelist, COVER_FILE,
-                           "--Mdir", os.path.join(folder, "obj"), "-o", "sim"]
+    command = VERILATOR + ["-j", str(make_jobs), "--top-module", top, "-f", filelist,
+                           PLANS[block][0], "--Mdir", os.path.join(folder, "obj"), "-o", "sim"]
     start = time.time()
     with open(log, "w") as out:
         try:
@@ -59,13 +52,13 @@ def build(bench, root, make_jobs):
         except subprocess.TimeoutExpired:
             rc = -1
     binary = os.path.join(folder, "obj", "sim")
-    return bench, rc == 0 and os.path.exists(binary), time.time() - start, log, binary
+    return block, bench, rc == 0 and os.path.exists(binary), time.time() - start, log, binary
 
 
-def run(bench, test, binary, root):
-    kind, suite = bench[0], bench[1]
+def run(block, bench, test, binary, root):
+    kind = bench[0]
     name, seed, known = test
-    label = f"{kind}_{name}_{seed}" if kind == "unit" else f"{suite}_{name}_{seed}"
+    label = f"{kind}_{name}_{seed}"
     data = os.path.join(root, "data", label + ".dat")
     log = os.path.join(root, "logs", label + ".log")
     command = [binary, "+verilator+rand+reset+2", f"+verilator+seed+{seed}", f"+seed={seed}",
@@ -77,9 +70,7 @@ def run(bench, test, binary, root):
         except subprocess.TimeoutExpired:
             rc = -1
     text = open(log, errors="replace").read()
-    counted = re.search(r"^([1-9][0-9]*) passed, 0 failed$", text, re.M)
-    passed = rc == 0 and (f"TEST PASSED {name}" in text or counted is not None)
-    return (suite, name, seed, known), passed, time.time() - start, log, data
+    return block, (kind, name, seed, known), passed(rc, text, name), time.time() - start, log, data
 
 
 def read_points(path):
@@ -140,7 +131,17 @@ def excluded(rules, path, line):
 
 def unit_of(path):
     parts = path.split("/")
+    if parts[1] == "irm":
+        # sk_irm_UNIT.v and sk_irm_UNIT_PART.v
+        words = os.path.splitext(parts[-1])[0].split("_")
+        return words[2] if len(words) > 2 else "top"
     return parts[1] if len(parts) > 2 else "top"
+
+
+def rule_blocks(path):
+    if path.startswith("rtl/lib/"):
+        return set(BLOCKS)
+    return {"irm"} if path.startswith("rtl/irm/") else {"iommu"}
 
 
 def code_coverage(points, rules):
@@ -173,17 +174,20 @@ def code_coverage(points, rules):
     return table, missed, sorted(k for k, c in branches.items() if c == 0)
 
 
-def planned_cover_points():
-    text = open(TEST_PLAN).read()
-    section = text.split("Cover points\n------------", 1)[-1]
+def planned_cover_points(plan):
+    heading = "Cover points\n------------"
+    text = open(plan).read() if os.path.exists(plan) else ""
+    if heading not in text:
+        return []
+    section = text.split(heading, 1)[-1]
     return re.findall(r"^   \* - ``(cp_\w+)``", section, re.M)
 
 
-def read_known_misses():
+def read_known_misses(path):
     # cover points that no test reaches yet, each listed in the known issues
     misses = {}
-    if os.path.exists(KNOWN_MISSES):
-        for line in open(KNOWN_MISSES):
+    if os.path.exists(path):
+        for line in open(path):
             words = line.split("#")[0].split(None, 1)
             if len(words) == 2:
                 misses[words[0]] = words[1].strip()
@@ -208,7 +212,9 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=os.path.join(os.environ.get("BUILD", "build"), "cov"))
     parser.add_argument("--jobs", type=int, default=6)
+    parser.add_argument("--block", action="append", choices=sorted(BLOCKS))
     args = parser.parse_args()
+    blocks = args.block or list(BLOCKS)
 
     root = args.build
     for folder in ("data", "logs"):
@@ -220,39 +226,45 @@ def main():
     report = []
     started = time.time()
 
-    # build every bench and run its tests as soon as it is built
-    found = benches()
+    # build every bench of both blocks and run its tests as soon as it is built
+    found = []
+    for block in blocks:
+        block_benches = benches(block)
+        if not block_benches:
+            failures.append(f"{block} has no benches")
+        found += [(block, bench) for bench in block_benches]
     make_jobs = max(1, (os.cpu_count() or 2) // 2)
     results = []
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        pending = {pool.submit(build, bench, root, make_jobs): "build" for bench in found}
+        pending = {pool.submit(build, block, bench, root, make_jobs): "build" for block, bench in found}
         while pending:
             done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
-                kind = pending.pop(future)
-                if kind == "build":
-                    bench, ok, seconds, log, binary = future.result()
-                    print(f"built {bench[1]:8} {'ok' if ok else 'FAILED'} ({seconds:.0f} s)", flush=True)
+                step = pending.pop(future)
+                if step == "build":
+                    block, bench, ok, seconds, log, binary = future.result()
+                    kind, name = bench[0], bench[1]
+                    print(f"built {kind:8} {name:8} {'ok' if ok else 'FAILED'} ({seconds:.0f} s)",
+                          flush=True)
                     if not ok:
-                        failures.append(f"{bench[1]} does not build, see {log}")
-                        for name, seed, known in bench[4]:
-                            results.append(((bench[1], name, seed, known), False, 0.0, log, None))
+                        failures.append(f"{kind} {name} does not build, see {log}")
+                        for test, seed, known in bench[4]:
+                            results.append((block, (kind, test, seed, known), False, 0.0, log, None))
                         continue
                     for test in bench[4]:
-                        pending[pool.submit(run, bench, test, binary, root)] = "run"
+                        pending[pool.submit(run, block, bench, test, binary, root)] = "run"
                 else:
                     value = future.result()
                     results.append(value)
-                    (suite, name, seed, known), passed, seconds, log, _ = value
-                    state = "pass" if passed else ("FAIL (known issue)" if known else "FAIL")
-                    print(f"{state:18} {suite:5} {name} seed {seed} ({seconds:.0f} s)", flush=True)
+                    _, (kind, name, seed, known), ok, seconds, log, _ = value
+                    state = "pass" if ok else ("FAIL (known issue)" if known else "FAIL")
+                    print(f"{state:18} {kind:8} {name} seed {seed} ({seconds:.0f} s)", flush=True)
 
     report.append("Tests")
     report.append("=====")
-    data_files = []
     passed_count = failed_count = known_count = 0
-    for (suite, name, seed, known), passed, seconds, log, data in sorted(results, key=lambda r: r[0]):
-        if passed:
+    for _, (kind, name, seed, known), ok, seconds, log, _ in sorted(results, key=lambda r: r[1]):
+        if ok:
             passed_count += 1
             state = "pass"
         elif known:
@@ -261,76 +273,82 @@ def main():
         else:
             failed_count += 1
             state = "FAIL"
-            failures.append(f"{suite} {name} seed {seed} fails under Verilator, see {log}")
-        if data and os.path.exists(data):
-            data_files.append(data)
-        report.append(f"{suite:6} {name:32} seed {seed:>3}  {state:18} {seconds:6.0f} s")
+            failures.append(f"{kind} {name} seed {seed} fails under Verilator, see {log}")
+        report.append(f"{kind:8} {name:32} seed {seed:>3}  {state:18} {seconds:6.0f} s")
     report.append(f"{passed_count} passed, {failed_count} failed, {known_count} known issues")
     report.append("Data of known-issue tests is merged, because the failure is in a checked field "
                   "and the stimulus ran to the end.")
     report.append("")
 
-    merged = os.path.join(root, "merged.dat")
-    if data_files:
-        subprocess.call(["verilator_coverage", "--write", merged] + data_files)
-        subprocess.call(["verilator_coverage", "--write-info", os.path.join(root, "merged.info"),
-                         merged])
-    points = read_points(merged) if os.path.exists(merged) else []
-    if not points:
-        failures.append("no coverage data")
-
+    # each block's data is merged and measured on its own
     rules, rule_errors = read_exclusions()
     failures.extend(rule_errors)
-    table, missed_lines, missed_branches = code_coverage(points, rules)
+    code_report = ["Line and branch coverage", "========================"]
+    cover_report = ["Cover points", "============"]
+    missed = []
+    for block in blocks:
+        data_files = [r[5] for r in results if r[0] == block and r[5] and os.path.exists(r[5])]
+        merged = os.path.join(root, f"merged_{block}.dat")
+        if os.path.exists(merged):
+            os.remove(merged)
+        if data_files:
+            subprocess.call(["verilator_coverage", "--write", merged] + data_files)
+            subprocess.call(["verilator_coverage", "--write-info",
+                             os.path.join(root, f"merged_{block}.info"), merged])
+        points = read_points(merged) if os.path.exists(merged) else []
+        if not points:
+            failures.append(f"no coverage data of {block}")
 
-    report.append("Line and branch coverage")
-    report.append("========================")
-    report.append(f"{'unit':8} {'lines':>15} {'line %':>7} {'branches':>15} {'branch %':>8}")
-    totals = [0, 0, 0, 0]
-    for unit in sorted(table):
-        row = table[unit]
-        totals = [a + b for a, b in zip(totals, row)]
-        report.append(f"{unit:8} {row[0]:>7}/{row[1]:<7} {percent(row[0], row[1]):7.1f} "
-                      f"{row[2]:>7}/{row[3]:<7} {percent(row[2], row[3]):8.1f}")
-    line_total = percent(totals[0], totals[1])
-    branch_total = percent(totals[2], totals[3])
-    report.append(f"{'total':8} {totals[0]:>7}/{totals[1]:<7} {line_total:7.1f} "
-                  f"{totals[2]:>7}/{totals[3]:<7} {branch_total:8.1f}")
-    if line_total < LIMIT:
-        failures.append(f"line coverage {line_total:.1f}% is under {LIMIT:.0f}%")
-    if branch_total < LIMIT:
-        failures.append(f"branch coverage {branch_total:.1f}% is under {LIMIT:.0f}%")
+        table, missed_lines, missed_branches = code_coverage(points, rules)
+        missed += [f"line   {path}:{line}" for path, line in missed_lines]
+        missed += [f"branch {path}:{line}:{column} {comment}"
+                   for path, line, column, comment in missed_branches]
+        code_report.append(block)
+        code_report.append(f"{'unit':8} {'lines':>15} {'line %':>7} {'branches':>15} {'branch %':>8}")
+        totals = [0, 0, 0, 0]
+        for unit in sorted(table):
+            row = table[unit]
+            totals = [a + b for a, b in zip(totals, row)]
+            code_report.append(f"{unit:8} {row[0]:>7}/{row[1]:<7} {percent(row[0], row[1]):7.1f} "
+                               f"{row[2]:>7}/{row[3]:<7} {percent(row[2], row[3]):8.1f}")
+        line_total = percent(totals[0], totals[1])
+        branch_total = percent(totals[2], totals[3])
+        code_report.append(f"{'total':8} {totals[0]:>7}/{totals[1]:<7} {line_total:7.1f} "
+                           f"{totals[2]:>7}/{totals[3]:<7} {branch_total:8.1f}")
+        code_report.append("")
+        if line_total < LIMIT:
+            failures.append(f"{block} line coverage {line_total:.1f}% is under {LIMIT:.0f}%")
+        if branch_total < LIMIT:
+            failures.append(f"{block} branch coverage {branch_total:.1f}% is under {LIMIT:.0f}%")
+
+        _, plan, known_file = PLANS[block]
+        bins = cover_points(points)
+        planned = planned_cover_points(plan)
+        known_misses = read_known_misses(known_file)
+        if not planned:
+            failures.append(f"no cover points found in {plan}")
+        cover_report.append(block)
+        for name in planned:
+            found_bins = bins.get(name, {})
+            missing = sorted(b for b, count in found_bins.items() if count == 0)
+            if not found_bins:
+                state = "MISSED (not measured)"
+            elif missing:
+                state = "MISSED " + ", ".join(missing)
+            else:
+                state = "hit"
+            if state != "hit" and name in known_misses:
+                state += " (known issue: " + known_misses[name] + ")"
+            elif state != "hit":
+                failures.append(f"{block} cover point {name} missed")
+            hits = sum(1 for count in found_bins.values() if count)
+            cover_report.append(f"{name:26} {hits:>2}/{len(found_bins):<2} bins  {state}")
+        cover_report.append("")
+
     with open(os.path.join(root, "missed.txt"), "w") as out:
-        for path, line in missed_lines:
-            out.write(f"line   {path}:{line}\n")
-        for path, line, column, comment in missed_branches:
-            out.write(f"branch {path}:{line}:{column} {comment}\n")
-    report.append(f"Lines and branches never reached are listed in {root}/missed.txt.")
-    report.append("")
-
-    report.append("Cover points")
-    report.append("============")
-    bins = cover_points(points)
-    planned = planned_cover_points()
-    known_misses = read_known_misses()
-    if not planned:
-        failures.append(f"no cover points found in {TEST_PLAN}")
-    for name in planned:
-        found_bins = bins.get(name, {})
-        missing = sorted(b for b, count in found_bins.items() if count == 0)
-        if not found_bins:
-            state = "MISSED (not measured)"
-        elif missing:
-            state = "MISSED " + ", ".join(missing)
-        else:
-            state = "hit"
-        if state != "hit" and name in known_misses:
-            state += " (known issue: " + known_misses[name] + ")"
-        elif state != "hit":
-            failures.append(f"cover point {name} missed")
-        hits = sum(1 for count in found_bins.values() if count)
-        report.append(f"{name:26} {hits:>2}/{len(found_bins):<2} bins  {state}")
-    report.append("")
+        out.write("".join(line + "\n" for line in missed))
+    code_report.append(f"Lines and branches never reached are listed in {root}/missed.txt.")
+    report += code_report + [""] + cover_report
 
     report.append("Exclusions")
     report.append("==========")
@@ -339,7 +357,7 @@ def main():
     for path, first, last, reason, used in rules:
         span = f"{first}" if first == last else f"{first}-{last}"
         report.append(f"{path}:{span}  {reason}")
-        if not used:
+        if not used and rule_blocks(path) & set(blocks):
             failures.append(f"exclusion {path}:{span} matches no coverage point")
     report.append("")
 

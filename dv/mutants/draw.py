@@ -1,9 +1,9 @@
 #!/usr/bin/env python3
 """Draw one-line RTL faults with shuf and append them to the mutant table.
 
-Usage: draw.py COUNT SEED. Lines are drawn once across the units, half of them
-in control logic; rows already in the table are kept, and new draws only add
-rows.
+Usage: draw.py COUNT SEED [BLOCK]. Lines are drawn once across the units of
+the block (iommu unless irm is given), half of them in control logic; rows
+already in the table are kept, and new draws only add rows.
 """
 import glob
 import os
@@ -11,8 +11,19 @@ import re
 import subprocess
 import sys
 
+# bench lists of dv/run_tests.py, with no bytecode left in the tree
+sys.dont_write_bytecode = True
+sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+from run_tests import benches  # noqa: E402
+
 TABLE = "dv/mutants/table.tsv"
-UNITS = ["req", "ctx", "tlb", "ptw", "cmd", "evt", "csr"]
+
+# the files of each unit
+UNITS = {
+    "iommu": {unit: f"rtl/{unit}/*.v" for unit in ["req", "ctx", "tlb", "ptw", "cmd", "evt", "csr"]},
+    "irm": {f"irm_{unit}": f"rtl/irm/sk_irm_{unit}*.v"
+            for unit in ["msi", "cache", "post", "cmd", "log", "csr"]},
+}
 OPERATORS = [
     ("==", "!="),
     ("!=", "=="),
@@ -34,10 +45,10 @@ CONTROL = re.compile(r"\b(if|case)\b|state|valid|ready|grant|busy|full|empty|sta
 SKIP = re.compile(r"^\s*(//|input|output|wire|reg|localparam|parameter|module|`|\.|\)|\()")
 
 
-def candidates():
+def candidates(block):
     rows = []
-    for unit in UNITS:
-        for path in sorted(glob.glob(f"rtl/{unit}/*.v")):
+    for unit, pattern in UNITS[block].items():
+        for path in sorted(glob.glob(pattern)):
             for number, text in enumerate(open(path), 1):
                 if SKIP.match(text) or "<=" not in text and "=" not in text:
                     continue
@@ -69,13 +80,29 @@ def mutate(text, pick):
     return body.strip(), body.replace(old, new, 1).strip()
 
 
+def test_of(block, unit):
+    # a remapper unit without a bench of its own gets the first test of the
+    # top-level suite, and its rows can name a better one by hand
+    if block == "iommu":
+        return f"unit:{unit}"
+    found = {bench[:2]: bench for bench in benches(block)}
+    name = unit.split("_", 1)[1]
+    if ("irm-unit", name) in found:
+        return f"irm-unit:{name}"
+    test, seed, _ = found[("irm-top", "top")][4][0]
+    return f"irm-top:{test}@{seed}"
+
+
 def main():
     count, seed = int(sys.argv[1]), sys.argv[2]
+    block = sys.argv[3] if len(sys.argv) > 3 else "iommu"
     existing = []
     if os.path.exists(TABLE):
         existing = [l.rstrip("\n").split("\t") for l in open(TABLE) if not l.startswith("id\t")]
     taken = {(row[2], row[3]) for row in existing}
-    pool = [c for c in candidates() if (c[1], str(c[2])) not in taken]
+    pool = [c for c in candidates(block) if (c[1], str(c[2])) not in taken]
+    if not pool:
+        sys.exit(f"no lines to draw in the units of {block}")
     keys = [f"{u}:{p}:{n}:{k}" for u, p, n, k in pool]
     drawn = shuf(keys, seed)
     control = [d for d in drawn if d.endswith(":control")][: count - count // 2]
@@ -88,7 +115,8 @@ def main():
             unit, path, number, kind = key.split(":")
             text = open(path).read().split("\n")[int(number) - 1]
             old, new = mutate(text, int(number) + pick)
-            out.write(f"{next_id}\t{unit}\t{path}\t{number}\t{kind}\tunit:{unit}\t{old}\t{new}\n")
+            fields = [next_id, unit, path, number, kind, test_of(block, unit), old, new]
+            out.write("\t".join(str(field) for field in fields) + "\n")
             next_id += 1
 
 

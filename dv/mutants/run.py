@@ -1,24 +1,34 @@
 #!/usr/bin/env python3
 """Apply each mutant of the table to a copy of the tree and run its test.
 
-Usage: run.py [UNIT ...] [ID ...] [test=KIND:NAME]. Without units or ids every
-row runs; test= runs the selected rows against another test instead. These are deliberate
-test bugs: each is applied to a copy in the build folder, never to rtl/.
+Usage: run.py [UNIT ...] [ID ...] [block=BLOCK ...] [test=KIND:NAME]. Without
+units, ids or blocks every row runs, and a row belongs to the block of its
+file; test= runs the selected rows against another test instead. These are
+deliberate test bugs: each is applied to a copy in the build folder, never to
+rtl/.
 A build error or a wall-clock time-out is recorded as such and is no kill. A
 survivor with an equivalence proof in equiv/ counts only if the proof passes.
 """
 import concurrent.futures
 import os
-import re
 import shutil
 import subprocess
 import sys
+
+# bench lists of dv/run_tests.py, with no bytecode left in the tree
+sys.dont_write_bytecode = True
+sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+from run_tests import BLOCKS, make_command, passed  # noqa: E402
 
 TABLE = "dv/mutants/table.tsv"
 BUILD = os.path.abspath(os.environ.get("BUILD", "build"))
 WAIVED = "dv/mutants/waived.tsv"
 EQUIV = "dv/mutants/equiv"
 TIMEOUT = 600
+
+
+def block_of(path):
+    return "irm" if path.startswith("rtl/irm/") else "iommu"
 
 
 def rows(units):
@@ -54,21 +64,18 @@ def run(row):
     lines[index] = indent + row["new"]
     open(path, "w").write("\n".join(lines))
     kind, name = row["test"].split(":")
-    target = "sim-unit" if kind == "unit" else "sim-suite"
     seed = "1"
     if "@" in name:
         name, seed = name.split("@")
     log = os.path.join(work, "test.log")
     try:
         with open(log, "w") as out:
-            rc = subprocess.call(["make", "-s", target, f"SUITE={kind}", f"NAME={name}", f"SEED={seed}",
-                                  f"BUILD={work}/build"], cwd=work, stdout=out,
-                                 stderr=subprocess.STDOUT, timeout=TIMEOUT)
+            rc = subprocess.call(make_command(kind, name, seed) + [f"BUILD={work}/build"], cwd=work,
+                                 stdout=out, stderr=subprocess.STDOUT, timeout=TIMEOUT)
     except subprocess.TimeoutExpired:
         return row, "time-out"
     text = open(log).read()
-    counted = re.search(r"^([1-9][0-9]*) passed, 0 failed$", text, re.M)
-    if rc == 0 and (f"TEST PASSED {name}" in text or counted is not None):
+    if passed(rc, text, name):
         if os.path.exists(os.path.join(EQUIV, f"mutant{row['id']}.eqy")):
             try:
                 with open(os.path.join(work, "proof.log"), "w") as out:
@@ -87,19 +94,28 @@ def main():
     args = sys.argv[1:]
     only = [a for a in args if a.isdigit()]
     override = [a.split("=", 1)[1] for a in args if a.startswith("test=")]
-    units = [a for a in args if not a.isdigit() and not a.startswith("test=")]
+    blocks = [a.split("=", 1)[1] for a in args if a.startswith("block=")] or list(BLOCKS)
+    units = [a for a in args if not a.isdigit() and "=" not in a]
     waived = set()
     if os.path.exists(WAIVED):
         waived = {l.split("\t")[0] for l in open(WAIVED) if l.strip() and not l.startswith("id\t")}
-    selected = [r for r in rows(units) if not only or r["id"] in only]
+    selected = [r for r in rows(units) if (not only or r["id"] in only)
+                and block_of(r["file"]) in blocks]
     for row in selected:
         if override:
             row["test"] = override[0]
     if not selected:
         print("no mutants selected")
         return 1
+
+    # a block without rows has not been drawn yet, which fails the run
     counts = {}
     bad = 0
+    if not units and not only:
+        for block in blocks:
+            if not any(block_of(r["file"]) == block for r in selected):
+                print(f"mutants: no rows of {block} in {TABLE}")
+                bad += 1
     with concurrent.futures.ThreadPoolExecutor(os.cpu_count() or 2) as pool:
         for row, result in pool.map(run, selected):
             counts[result] = counts.get(result, 0) + 1

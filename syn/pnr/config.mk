@@ -1,11 +1,12 @@
-# one config for every unit. The caller sets DESIGN_NAME and UNIT_DIR, whose
-# synth folder holds the unit's netlist.
+# one config for every unit. The caller sets DESIGN_NAME, SDC_FILE (the
+# constraints of the unit's block) and UNIT_DIR, whose synth folder holds the
+# unit's netlist.
 SYN_DIR := $(abspath $(dir $(DESIGN_CONFIG))..)
 
 export PLATFORM = asap7
 export DESIGN_NAME ?= sk_csr
 export SYNTH_NETLIST_FILES = $(UNIT_DIR)/synth/$(DESIGN_NAME).v
-export SDC_FILE = $(SYN_DIR)/sk_iommu.sdc
+export SDC_FILE ?= $(SYN_DIR)/sk_iommu.sdc
 
 # macros, the list that synthesis reads
 MACRO_NAMES := $(basename $(notdir $(filter %.v %.sv,$(shell cat $(SYN_DIR)/macros.f))))

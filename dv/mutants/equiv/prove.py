@@ -4,6 +4,7 @@
 Usage: prove.py ID. The row's file is copied to gold/ and, with the fault
 applied, to gate/ under the build folder, and mutantID.eqy runs there.
 """
+import glob
 import os
 import shutil
 import subprocess
@@ -39,7 +40,8 @@ def main():
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + entry["new"]
     open(os.path.join(work, "gate", name), "w").write("\n".join(lines))
-    shutil.copy("rtl/sk_defs.vh", work)
+    for header in glob.glob("rtl/**/*.vh", recursive=True):
+        shutil.copy(header, work)
     return subprocess.call(["eqy", "-f", "-d", "run", config], cwd=work)
 
 
