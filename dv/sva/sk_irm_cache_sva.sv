@@ -243,7 +243,7 @@ module sk_irm_cache_engine_sva (
     input logic                  want_replay,
     input logic                  take_fill,
     input logic                  take_replay,
-    input logic [`IRM_SLOTS-1:0] take_bit,
+    input logic [`IRM_SLOTS-1:0] first_reg,
     input logic                  join_slot,
     input logic [`IRM_SLOTS-1:0] join_bit,
     input logic                  back_slot,
@@ -281,8 +281,12 @@ module sk_irm_cache_engine_sva (
   assert property (@(posedge clk) disable iff (!rst_n) take_fill |-> want_fill);
   a_replay_wanted :
   assert property (@(posedge clk) disable iff (!rst_n) take_replay |-> want_replay && $onehot(
-      take_bit
-  ) && (take_bit & mask_reg) == take_bit);
+      first_reg
+  ) && (first_reg & mask_reg) == first_reg);
+
+  // the kept first slot is the lowest waiting one
+  a_first_lowest :
+  assert property (@(posedge clk) disable iff (!rst_n) first_reg == (mask_reg & (~mask_reg + 1'b1)));
   a_join_new :
   assert property (@(posedge clk) disable iff (!rst_n) join_slot |-> $onehot(
       join_bit

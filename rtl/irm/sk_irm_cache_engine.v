@@ -6,13 +6,14 @@ module sk_irm_cache_engine (
     input  wire                     alloc,
     input  wire [`IRM_HANDLE_W-1:0] alloc_handle,
     input  wire [   `IRM_SET_W-1:0] alloc_set,
+    input  wire [    `IRM_PA_W-1:0] alloc_addr,
     input  wire                     join_slot,
     input  wire [   `IRM_SLOTS-1:0] join_bit,
     input  wire                     take_replay,
-    input  wire [   `IRM_SLOTS-1:0] take_bit,
     input  wire                     take_fill,
     input  wire                     back_slot,
     input  wire [   `IRM_SLOTS-1:0] back_bit,
+    input  wire                     bouncing,
     input  wire                     held,
     input  wire                     in_cycle1,
     input  wire                     inv,
@@ -30,7 +31,9 @@ module sk_irm_cache_engine (
     output wire                     stale,
     output wire [`IRM_HANDLE_W-1:0] handle,
     output wire [   `IRM_SET_W-1:0] set,
+    output wire [    `IRM_PA_W-1:0] addr,
     output wire [   `IRM_SLOTS-1:0] mask,
+    output wire [   `IRM_SLOTS-1:0] first,
     output wire [ `IRM_ENTRY_W-1:0] entry,
     output wire                     error,
     output wire                     bad
@@ -48,8 +51,10 @@ module sk_irm_cache_engine (
   reg [STATE_W-1:0] state_next;
   reg stale_reg;
   reg [SLOTS-1:0] mask_reg;
+  reg [SLOTS-1:0] first_reg;
   reg [`IRM_HANDLE_W-1:0] handle_reg;
   reg [`IRM_SET_W-1:0] set_reg;
+  reg [`IRM_PA_W-1:0] addr_reg;
   reg [`IRM_ENTRY_W-1:0] entry_reg;
   reg error_reg;
   reg bad_reg;
@@ -59,15 +64,22 @@ module sk_irm_cache_engine (
   wire stale_now = stale_reg || inv_hit;
   wire keep = beat && (state_reg == ST_WAIT) && !stale_now;
 
-  wire [        SLOTS-1:0] mask_next = (mask_reg & ~({SLOTS{take_replay}} & take_bit)) |
-      ({SLOTS{join_slot}} & join_bit) | ({SLOTS{back_slot}} & back_bit);
+  // a replay always takes the lowest waiting slot, which is kept one-hot in a
+  // register so that the request arbiter never waits for a 32-bit search
+  wire [SLOTS-1:0] added = ({SLOTS{join_slot}} & join_bit) | ({SLOTS{back_slot}} & back_bit);
+  wire [SLOTS-1:0] kept = mask_reg | added;
+  wire [SLOTS-1:0] rest = (mask_reg & ~first_reg) | added;
+  wire [SLOTS-1:0] kept_first = kept & (~kept + 1'b1);
+  wire [SLOTS-1:0] rest_first = rest & (~rest + 1'b1);
+  wire [SLOTS-1:0] mask_next = take_replay ? rest : kept;
 
   // a stale engine reads again only once none of its operations is between
   // the request and cycle 1, so that each of them meets the stale bit there
   wire filled = (state_reg == ST_FILL) || (state_reg == ST_REPLAY);
   wire quiet = !held && !in_cycle1;
   wire reread = stale_reg && filled && quiet && ((|mask_reg) || join_slot);
-  wire close = (state_reg == ST_REPLAY) && !(|mask_reg) && !held && !back_slot && !join_slot;
+  wire close = (state_reg == ST_REPLAY) && !(|mask_reg) && !held && !back_slot && !join_slot &&
+      !bouncing;
 
   always @(*) begin
     state_next = state_reg;
@@ -112,9 +124,11 @@ module sk_irm_cache_engine (
       state_reg <= ST_IDLE;
       stale_reg <= 1'b0;
       mask_reg  <= {SLOTS{1'b0}};
+      first_reg <= {SLOTS{1'b0}};
     end else begin
       state_reg <= state_next;
       mask_reg  <= mask_next;
+      first_reg <= take_replay ? rest_first : kept_first;
 
       // an invalidation in the cycle of the read's issue keeps the mark, so the
       // engine may read once more than needed
@@ -130,6 +144,7 @@ module sk_irm_cache_engine (
     if (alloc) begin
       handle_reg <= alloc_handle;
       set_reg    <= alloc_set;
+      addr_reg   <= alloc_addr;
     end
     if (keep) begin
       entry_reg <= beat_data;
@@ -145,7 +160,9 @@ module sk_irm_cache_engine (
   assign stale = stale_reg;
   assign handle = handle_reg;
   assign set = set_reg;
+  assign addr = addr_reg;
   assign mask = mask_reg;
+  assign first = first_reg;
   assign entry = entry_reg;
   assign error = error_reg;
   assign bad = bad_reg;

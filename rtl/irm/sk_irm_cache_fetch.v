@@ -84,37 +84,56 @@ module sk_irm_cache_fetch (
   endfunction
 
   // engine outputs
-  wire [         FETCHES-1:0] open;
-  wire [         FETCHES-1:0] want_read;
-  wire [         FETCHES-1:0] want_fill;
-  wire [         FETCHES-1:0] want_replay;
-  wire [         FETCHES-1:0] stale;
-  wire [         FETCHES-1:0] error;
-  wire [         FETCHES-1:0] bad;
+  wire [FETCHES-1:0] open;
+  wire [FETCHES-1:0] want_read;
+  wire [FETCHES-1:0] want_fill;
+  wire [FETCHES-1:0] want_replay;
+  wire [FETCHES-1:0] stale;
+  wire [FETCHES-1:0] error;
+  wire [FETCHES-1:0] bad;
   wire [FETCHES*HANDLE_W-1:0] handle;
-  wire [   FETCHES*SET_W-1:0] set;
-  wire [   FETCHES*SLOTS-1:0] mask;
-  wire [ FETCHES*ENTRY_W-1:0] entry;
+  wire [FETCHES*SET_W-1:0] set;
+  wire [FETCHES*PA_W-1:0] addr;
+  // waiting masks are read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [FETCHES*SLOTS-1:0] mask;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [FETCHES*SLOTS-1:0] first;
+  wire [FETCHES*ENTRY_W-1:0] entry;
 
   // request register
-  reg                         req_valid_reg;
-  reg  [       `IRM_OP_W-1:0] req_op_reg;
-  reg  [         FETCH_W-1:0] req_fetch_reg;
-  reg  [          SLOT_W-1:0] req_slot_reg;
+  reg req_valid_reg;
+  reg [`IRM_OP_W-1:0] req_op_reg;
+  reg [FETCH_W-1:0] req_fetch_reg;
+  reg [SLOT_W-1:0] req_slot_reg;
 
   // read address register
-  reg                         ar_valid_reg;
-  reg  [         FETCH_W-1:0] ar_engine_reg;
-  reg  [            PA_W-1:0] ar_addr_reg;
+  reg ar_valid_reg;
+  reg [FETCH_W-1:0] ar_engine_reg;
+  reg [PA_W-1:0] ar_addr_reg;
+
+  // entry address of a new fetch, from the table base at its start; the
+  // handle's upper bits add into the low base bits, and their carry picks the
+  // base above them or its increment
+  wire [UPPER_HANDLE_W:0] alloc_page = {1'b0, cfg_table_base[UPPER_HANDLE_W-1:0]} +
+      {1'b0, c3_handle[HANDLE_W-1:PAGE_HANDLE_W]};
+  wire [BASE_HIGH_W-1:0] base_high = cfg_table_base[BASE_W-1:UPPER_HANDLE_W];
+  wire [BASE_HIGH_W-1:0] base_high_next = base_high + 1'b1;
+  wire [PA_W-1:0] alloc_addr = {
+    alloc_page[UPPER_HANDLE_W] ? base_high_next : base_high,
+    alloc_page[UPPER_HANDLE_W-1:0],
+    c3_handle[PAGE_HANDLE_W-1:0],
+    {ENTRY_SHIFT{1'b0}}
+  };
 
   // a miss joins the open fetch of its handle, else takes a free one
-  wire [         FETCHES-1:0] same;
-  wire [         FETCHES-1:0] idle = ~open;
-  wire [         FETCHES-1:0] idle_first = idle & (~idle + 1'b1);
-  wire                        join_open = |same;
-  wire [         FETCHES-1:0] alloc = {FETCHES{c3_miss && !join_open}} & idle_first;
-  wire [         FETCHES-1:0] join_slot = {FETCHES{c3_miss}} & (join_open ? same : idle_first);
-  wire [           SLOTS-1:0] c3_bit = {{(SLOTS - 1) {1'b0}}, 1'b1} << c3_slot;
+  wire [FETCHES-1:0] same;
+  wire [FETCHES-1:0] idle = ~open;
+  wire [FETCHES-1:0] idle_first = idle & (~idle + 1'b1);
+  wire join_open = |same;
+  wire [FETCHES-1:0] alloc = {FETCHES{c3_miss && !join_open}} & idle_first;
+  wire [FETCHES-1:0] join_slot = {FETCHES{c3_miss}} & (join_open ? same : idle_first);
+  wire [SLOTS-1:0] c3_bit = {{(SLOTS - 1) {1'b0}}, 1'b1} << c3_slot;
 
   assign c3_wait = c3_miss && (join_open || (|idle));
   assign fetch_free = |idle;
@@ -135,18 +154,17 @@ module sk_irm_cache_fetch (
       .grant  (req_grant)
   );
 
-  reg [SLOTS-1:0] grant_mask;
+  reg [SLOTS-1:0] take_bit;
   integer k;
 
   always @(*) begin
-    grant_mask = {SLOTS{1'b0}};
+    take_bit = {SLOTS{1'b0}};
     for (k = 0; k < FETCHES; k = k + 1) begin
-      grant_mask = grant_mask | ({SLOTS{req_grant[k]}} & mask[k*SLOTS+:SLOTS]);
+      take_bit = take_bit | ({SLOTS{req_grant[k]}} & first[k*SLOTS+:SLOTS]);
     end
   end
 
   wire               req_is_fill = |want_fill;
-  wire [  SLOTS-1:0] take_bit = grant_mask & (~grant_mask + 1'b1);
   wire [FETCHES-1:0] take_fill = {FETCHES{req_load && req_is_fill}} & req_grant;
   wire [FETCHES-1:0] take_replay = {FETCHES{req_load && !req_is_fill}} & req_grant;
 
@@ -171,28 +189,15 @@ module sk_irm_cache_fetch (
   wire [FETCHES-1:0] ar_grant;
   wire ar_load = ar_load_slot && (|want_read);
   wire [FETCH_W-1:0] ar_index = fetch_index(ar_grant);
-  reg [HANDLE_W-1:0] ar_handle;
+  reg [PA_W-1:0] ar_addr;
   integer j;
 
   always @(*) begin
-    ar_handle = {HANDLE_W{1'b0}};
+    ar_addr = {PA_W{1'b0}};
     for (j = 0; j < FETCHES; j = j + 1) begin
-      ar_handle = ar_handle | ({HANDLE_W{ar_grant[j]}} & handle[j*HANDLE_W+:HANDLE_W]);
+      ar_addr = ar_addr | ({PA_W{ar_grant[j]}} & addr[j*PA_W+:PA_W]);
     end
   end
-
-  // the handle's upper bits add into the low base bits, and their carry picks
-  // the base above them or its increment
-  wire [UPPER_HANDLE_W:0] ar_page = {1'b0, cfg_table_base[UPPER_HANDLE_W-1:0]} +
-      {1'b0, ar_handle[HANDLE_W-1:PAGE_HANDLE_W]};
-  wire [BASE_HIGH_W-1:0] base_high = cfg_table_base[BASE_W-1:UPPER_HANDLE_W];
-  wire [BASE_HIGH_W-1:0] base_high_next = base_high + 1'b1;
-  wire [PA_W-1:0] ar_addr = {
-    ar_page[UPPER_HANDLE_W] ? base_high_next : base_high,
-    ar_page[UPPER_HANDLE_W-1:0],
-    ar_handle[PAGE_HANDLE_W-1:0],
-    {ENTRY_SHIFT{1'b0}}
-  };
 
   sk_rr_arb #(
       .N(FETCHES)
@@ -229,12 +234,33 @@ module sk_irm_cache_fetch (
       .reserved(beat_reserved)
   );
 
-  wire beat_bad = !beat_present || beat_reserved;
+  wire               beat_bad = !beat_present || beat_reserved;
 
   // a replay that meets its engine stale in cycle 1 puts its slot back
-  wire c1_op = c1_fill || c1_replay;
-  wire c1_back = c1_replay && c1_stale && !c1_kill;
-  wire [SLOTS-1:0] c1_bit = {{(SLOTS - 1) {1'b0}}, 1'b1} << c1_slot;
+  wire               c1_op = c1_fill || c1_replay;
+  wire               c1_bounce = c1_replay && c1_stale;
+  wire [  SLOTS-1:0] c1_bit = {{(SLOTS - 1) {1'b0}}, 1'b1} << c1_slot;
+
+  // the slot goes back in cycle 2, after the containment compare, and its
+  // engine stays open through cycle 1 whether or not the replay is killed
+  reg                back_valid_reg;
+  reg  [FETCH_W-1:0] back_fetch_reg;
+  reg  [  SLOTS-1:0] back_bit_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      back_valid_reg <= 1'b0;
+    end else begin
+      back_valid_reg <= c1_bounce && !c1_kill;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (c1_bounce) begin
+      back_fetch_reg <= c1_fetch;
+      back_bit_reg   <= c1_bit;
+    end
+  end
 
   genvar f;
   generate
@@ -248,14 +274,15 @@ module sk_irm_cache_fetch (
           .rst_n       (rst_n),
           .alloc       (alloc[f]),
           .alloc_handle(c3_handle),
+          .alloc_addr  (alloc_addr),
           .alloc_set   (c3_set),
           .join_slot   (join_slot[f]),
           .join_bit    (c3_bit),
           .take_replay (take_replay[f]),
-          .take_bit    (take_bit),
           .take_fill   (take_fill[f]),
-          .back_slot   (c1_back && (c1_fetch == index)),
-          .back_bit    (c1_bit),
+          .back_slot   (back_valid_reg && (back_fetch_reg == index)),
+          .back_bit    (back_bit_reg),
+          .bouncing    (c1_bounce && (c1_fetch == index)),
           .held        (req_valid_reg && (req_fetch_reg == index)),
           .in_cycle1   (c1_op && (c1_fetch == index)),
           .inv         (c1_inv),
@@ -273,7 +300,9 @@ module sk_irm_cache_fetch (
           .stale       (stale[f]),
           .handle      (handle[f*HANDLE_W+:HANDLE_W]),
           .set         (set[f*SET_W+:SET_W]),
+          .addr        (addr[f*PA_W+:PA_W]),
           .mask        (mask[f*SLOTS+:SLOTS]),
+          .first       (first[f*SLOTS+:SLOTS]),
           .entry       (entry[f*ENTRY_W+:ENTRY_W]),
           .error       (error[f]),
           .bad         (bad[f])
