@@ -99,7 +99,9 @@ module sk_irm_csr_axi (
   reg  [`IRM_AXI_ID_W-1:0] ar_id_reg;
   reg  [    `IRM_PA_W-1:0] ar_addr_reg;
 
-  wire                     ar_free = !ar_valid_reg || m_axi_arready;
+  // sources see only the slot's own state, so no port ready reaches a unit;
+  // the bubble this costs is far below the memory port's rate of requests
+  wire                     ar_free = !ar_valid_reg;
   wire [ READ_SOURCES-1:0] read_request = {cmd_ar_valid, fetch_ar_valid};
   wire [ READ_SOURCES-1:0] read_grant;
 
@@ -120,6 +122,8 @@ module sk_irm_csr_axi (
       ar_valid_reg <= 1'b0;
     end else if (ar_free) begin
       ar_valid_reg <= |read_request;
+    end else if (m_axi_arready) begin
+      ar_valid_reg <= 1'b0;
     end
   end
 
@@ -155,9 +159,7 @@ module sk_irm_csr_axi (
   reg  [`IRM_AXI_DATA_W-1:0] w_data_reg;
   reg  [`IRM_AXI_STRB_W-1:0] w_strb_reg;
 
-  wire                       aw_done = !aw_valid_reg || m_axi_awready;
-  wire                       w_done = !w_valid_reg || m_axi_wready;
-  wire                       write_free = aw_done && w_done;
+  wire                       write_free = !aw_valid_reg && !w_valid_reg;
   wire [  WRITE_SOURCES-1:0] write_request = {log_aw_valid, cmd_aw_valid, eng_aw_valid};
   wire [  WRITE_SOURCES-1:0] write_grant;
   wire                       write_take = write_free && (|write_request);
