@@ -109,10 +109,10 @@ module sk_irm_csr_sva (
   // protected index writes
   a_head_write_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cfg_cmd_head_write |-> $past(!cfg_cmd_en && !st_cmd_busy));
+      cfg_cmd_head_write |-> !cfg_cmd_en && !st_cmd_busy);
   a_tail_write_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cfg_log_tail_write |-> $past(!cfg_log_en));
+      cfg_log_tail_write |-> !cfg_log_en);
 
 endmodule
 

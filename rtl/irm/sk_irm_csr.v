@@ -81,13 +81,6 @@ module sk_irm_csr (
 
   reg [31:0] rdata_reg;
   reg error_reg;
-  reg head_write_reg;
-  reg tail_write_reg;
-  reg [`IRM_RING_INDEX_W-1:0] index_data_reg;
-  reg log_clear_reg;
-  reg contain_write_reg;
-  reg contain_clear_reg;
-  reg [`IRM_IRQ_W-1:0] irq_clear_reg;
 
   // access decode
   wire setup = s_apb_psel && !s_apb_penable;
@@ -258,58 +251,36 @@ module sk_irm_csr (
     end
   end
 
-  // pulses to the units, one cycle after the access phase
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      head_write_reg    <= 1'b0;
-      tail_write_reg    <= 1'b0;
-      index_data_reg    <= {`IRM_RING_INDEX_W{1'b0}};
-      log_clear_reg     <= 1'b0;
-      contain_write_reg <= 1'b0;
-      contain_clear_reg <= 1'b0;
-      irq_clear_reg     <= {`IRM_IRQ_W{1'b0}};
-    end else begin
-      head_write_reg <= write && (addr == `IRM_REG_CMD_HEAD) &&
-                        !ctrl_reg[`IRM_CTRL_CMD_EN] && !st_cmd_busy;
-      tail_write_reg <= write && (addr == `IRM_REG_LOG_TAIL) && !ctrl_reg[`IRM_CTRL_LOG_EN];
-      if (addr == `IRM_REG_CMD_HEAD) begin
-        index_data_reg <= cmd_head_merged[`IRM_RING_INDEX_W-1:0];
-      end else begin
-        index_data_reg <= log_tail_merged[`IRM_RING_INDEX_W-1:0];
-      end
-      log_clear_reg <= write && strobed && (addr == `IRM_REG_LOG_DROPS);
-      contain_write_reg <= write && (addr == `IRM_REG_CONTAIN_CTRL);
-      contain_clear_reg <= write && strobed && (addr == `IRM_REG_CONTAIN_DROPS);
-      irq_clear_reg     <= (write && (addr == `IRM_REG_IRQ_STATUS)) ?
-                           wdata[`IRM_IRQ_W-1:0] : {`IRM_IRQ_W{1'b0}};
-    end
-  end
+  // pulses to the units in the access phase, so that a read in the next
+  // transfer sees the unit's register already updated
+  assign cfg_cmd_head_write = write && (addr == `IRM_REG_CMD_HEAD) &&
+      !ctrl_reg[`IRM_CTRL_CMD_EN] && !st_cmd_busy;
+  assign cfg_log_tail_write = write && (addr == `IRM_REG_LOG_TAIL) && !ctrl_reg[`IRM_CTRL_LOG_EN];
+  assign cfg_cmd_head_data = cmd_head_merged[`IRM_RING_INDEX_W-1:0];
+  assign cfg_log_tail_data = log_tail_merged[`IRM_RING_INDEX_W-1:0];
+  assign cfg_log_drops_clear = write && strobed && (addr == `IRM_REG_LOG_DROPS);
+  assign cfg_contain_write = write && (addr == `IRM_REG_CONTAIN_CTRL);
+  assign cfg_contain_drops_clear = write && strobed && (addr == `IRM_REG_CONTAIN_DROPS);
+  assign cfg_irq_clear = (write && (addr == `IRM_REG_IRQ_STATUS)) ?
+      wdata[`IRM_IRQ_W-1:0] : {`IRM_IRQ_W{1'b0}};
 
-  assign cfg_cmd_en              = ctrl_reg[`IRM_CTRL_CMD_EN];
-  assign cfg_log_en              = ctrl_reg[`IRM_CTRL_LOG_EN];
-  assign cfg_compat_pass         = ctrl_reg[`IRM_CTRL_COMPAT_PASS];
-  assign cfg_msg_en              = ctrl_reg[`IRM_CTRL_MSG_EN];
-  assign cfg_msg_dest            = msg_dest_reg;
-  assign cfg_msg_vector          = msg_vector_reg[`IRM_VECTOR_W-1:0];
-  assign cfg_msg_kind            = msg_vector_reg[MSG_VECTOR_W-1:`IRM_VECTOR_W];
-  assign cfg_irq_enable          = irq_enable_reg;
-  assign cfg_irq_clear           = irq_clear_reg;
-  assign cfg_table_base          = {table_hi_reg, table_lo_reg};
-  assign cfg_table_size          = table_size_reg;
-  assign cfg_cmd_base            = {cmd_hi_reg, cmd_lo_reg};
-  assign cfg_cmd_size            = cmd_size_reg;
-  assign cfg_cmd_tail            = cmd_tail_reg;
-  assign cfg_cmd_head_write      = head_write_reg;
-  assign cfg_cmd_head_data       = index_data_reg;
-  assign cfg_log_base            = {log_hi_reg, log_lo_reg};
-  assign cfg_log_size            = log_size_reg;
-  assign cfg_log_head            = log_head_reg;
-  assign cfg_log_tail_write      = tail_write_reg;
-  assign cfg_log_tail_data       = index_data_reg;
-  assign cfg_log_drops_clear     = log_clear_reg;
-  assign cfg_threshold           = contain_reg[`IRM_THRESHOLD_W-1:0];
-  assign cfg_window              = contain_reg[31:`IRM_THRESHOLD_W];
-  assign cfg_contain_write       = contain_write_reg;
-  assign cfg_contain_drops_clear = contain_clear_reg;
+  assign cfg_cmd_en = ctrl_reg[`IRM_CTRL_CMD_EN];
+  assign cfg_log_en = ctrl_reg[`IRM_CTRL_LOG_EN];
+  assign cfg_compat_pass = ctrl_reg[`IRM_CTRL_COMPAT_PASS];
+  assign cfg_msg_en = ctrl_reg[`IRM_CTRL_MSG_EN];
+  assign cfg_msg_dest = msg_dest_reg;
+  assign cfg_msg_vector = msg_vector_reg[`IRM_VECTOR_W-1:0];
+  assign cfg_msg_kind = msg_vector_reg[MSG_VECTOR_W-1:`IRM_VECTOR_W];
+  assign cfg_irq_enable = irq_enable_reg;
+  assign cfg_table_base = {table_hi_reg, table_lo_reg};
+  assign cfg_table_size = table_size_reg;
+  assign cfg_cmd_base = {cmd_hi_reg, cmd_lo_reg};
+  assign cfg_cmd_size = cmd_size_reg;
+  assign cfg_cmd_tail = cmd_tail_reg;
+  assign cfg_log_base = {log_hi_reg, log_lo_reg};
+  assign cfg_log_size = log_size_reg;
+  assign cfg_log_head = log_head_reg;
+  assign cfg_threshold = contain_reg[`IRM_THRESHOLD_W-1:0];
+  assign cfg_window = contain_reg[31:`IRM_THRESHOLD_W];
 
 endmodule
