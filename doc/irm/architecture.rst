@@ -118,19 +118,35 @@ take an invalid way first and then the way of a per-set round-robin pointer.
 Fetches
 -------
 
-A miss at cycle 4 joins an open fetch of the same handle, or takes one of the
-eight fetch engines and issues a 16-byte read, or, with every engine busy,
-parks its slot. A parked slot is looked up again when an engine is free. An
-engine holds the handle, the RID of the first miss (for the set index), the
-entry read, a 32-bit mask of waiting slots and a stale bit.
+A miss joins an open fetch of the same handle, or takes one of the eight
+fetch engines and issues a 16-byte read, or, with every engine busy, parks its
+slot. The choice is made in cycle 3 and takes effect with the registered
+cycle-4 result. A parked slot is looked up again, round robin, when an engine
+is free, and a new re-lookup waits until the previous one has left cycle 4, so
+that parked slots cannot crowd the port while the free signal lags. An engine
+holds the handle, the set index of its first miss, the entry address formed
+from the table base when the fetch starts, the entry read, a 32-bit mask of
+waiting slots with its lowest slot kept one-hot in a register, and a stale
+bit.
 
 When the read returns, the engine asks for a FILL, and then for one REPLAY per
-waiting slot, lowest slot first. A slot that joins before the last replay is
-added to the mask. The engine stays open to stale marking until its last
-replay has entered, and it is freed then. A stale engine that has not filled
-reads again instead of filling, and one that has filled reads again instead of
-issuing its remaining replays, in both cases keeping its mask. A read error
-skips the fill, and each replay carries the error and faults with TABLE_READ.
+waiting slot, lowest slot first. Fills go ahead of replays, round robin within
+each, through one request register. A slot that joins before the last replay
+is added to the mask. A fill first takes a way that already holds its handle,
+so that a handle fetched again never sits twice in one set.
+
+The stale bit is tested where an operation reaches cycle 1, not at the
+request, because an invalidation can enter one cycle ahead of a granted fill
+or replay. A FILL that finds its engine stale in cycle 1 writes nothing. A
+REPLAY that finds it stale gives its slot a MISS result, and the slot goes
+back into the engine's mask in cycle 2, after the containment compare, unless
+the replay was killed. The engine stays open while such a replay is in cycle
+1 and until its slot is back. A stale engine reads again only once none of its
+operations is between the request register and cycle 1, keeping its mask, and
+it is freed instead when the mask is empty. A beat that returns while the
+engine is stale is discarded and the read issued again. A read error skips
+the fill, and each replay carries the error and faults with TABLE_READ, as
+does a miss that joins the engine afterwards.
 
 Epochs and the completion-wait drain
 ------------------------------------
@@ -321,6 +337,86 @@ data of one write together. Every source owns its AXI IDs and has at most one
 transaction outstanding per ID, which is its credit, so no source can take
 another's. The guard keeps one read and one write bit per ID and drops a
 response that finds its bit clear.
+
+Memory port timing
+------------------
+
+The memory-port slots of ``sk_irm_csr_axi`` take a new request only when they
+are empty, so that no ready of the port reaches a unit through the arbiter.
+This leaves one idle cycle between two requests of one channel, which is far
+more than the rate at which the fetches, atomics, commands and log writes ask
+for the port. Read beats and write responses are routed to their units one
+cycle after they arrive.
+
+Protocol models
+---------------
+
+Two Murphi models check the remapper's protocols at the smallest sizes at
+which operations collide. ``make model`` translates each with ``--threads 2``
+and stuck-state deadlock detection, and a model fails when it reports an
+error or runs past five minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - size
+     - states
+     - run time
+   * - ``model/irm_posting.m``
+     - two engines, a buffer of one or two, two vectors in one or two words,
+       three interrupts, one SN change, one migration, one SLVERR
+     - 3,680,106
+     - 49 to 64 s
+   * - ``model/irm_invalidation.m``
+     - three slots, one fetch engine, two ways, two handles, two requesters,
+       three interrupts, threshold 2, one entry change and one completion
+       wait
+     - 697,853
+     - 67 s
+
+The posting model checks that no posted vector is lost, that a stored
+vector stays pending until software takes it, that at most one posting per
+word is in progress and open to merges, that no merge enters a posting that
+has issued its AtomicStore, that non-urgent postings send at most one
+notification for each change of ON from clear to set, that an urgent posting
+under SN notifies, that no response reaches an engine that does not wait for
+it, and that every interrupt ends. It leaves out epochs, the guest's own runs
+outside notifications (with them it took 196 s), more than one descriptor,
+completion waits and reset, and it treats each compare-and-swap retry loop as
+one step. Fourteen planted faults, among them the urgent rule of the plan
+before review, were each caught.
+
+The invalidation model checks the completion-wait invariant at every atomic
+issue and every delivery, that no replay or fill carries an entry removed by
+an invalidation ahead of it, that every accepted interrupt is counted once,
+that every waiting slot is on exactly the list of its fetch, one containment
+fault per containment, and that every slot, engine, posting and delivery can
+drain. It has one fetch engine (two in a run without the drain property),
+never evicts with two ways (one way in a run without the drain property),
+runs one completion wait, and has no credits, queue depths, fault log,
+posting merges, reserved or range faults, or reset. Six planted faults, among
+them the stale marking of the plan before review (M1), were each caught.
+
+Writing the models settled the rules below, which the RTL follows:
+
+- A fill or replay tests its fetch's stale bit in cycle 1. A stale replay is
+  cancelled and its slot goes back on its fetch's list.
+- A stale fetch reads again only once none of its operations is between the
+  request and cycle 1, and never has two reads out.
+- A fetch closes when its list is empty and no replay of it is on the way to
+  cycle 1, and a join in its closing cycle keeps it open.
+- Replays enter at least one cycle after their fill's cycle 1.
+- A decided notification waits in the block until its ``m_int`` handshake,
+  and issuing the AtomicStore closes merging in the same cycle.
+- The memory must leave a word unchanged when an atomic returns an error.
+
+The counterexamples found while writing them are directed tests: an
+invalidation that meets the fill of its handle (C1), one that meets the first
+granted replay of two coalesced interrupts (C2), the same with invalidate-all
+and a second waiting slot (C3), a notification carried by a delayed
+AtomicLoad response while a posting to the other word ends silently, and an
+AtomicLoad error that must not set ON.
 
 Reset
 -----
