@@ -1635,7 +1635,7 @@ module tb_irm_cache;
     if (errors == 0) begin
       $display("%0d interrupts ended, %0d dropped, %0d lost in resets", done_count, dropped_count,
                lost_count);
-      $display("TEST PASSED irm_cache");
+      $display("TEST PASSED cache");
     end else begin
       $fatal(1, "tb_irm_cache: %0d errors", errors);
     end
