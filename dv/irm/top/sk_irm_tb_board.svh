@@ -1,0 +1,693 @@
+// scoreboard of every accepted MSI against the entry values it may use
+
+localparam int NO_ENTRY = -1;
+
+typedef struct {
+  bit [127:0] value;
+  longint written;
+  longint retired;
+} version_t;
+
+typedef struct {
+  longint accepted;
+  bit [15:0] rid;
+  bit [31:0] addr;
+  bit [31:0] data;
+  decode_t decode;
+  bit hang_reported;
+} track_t;
+
+typedef struct {
+  longint cycle;
+  bit [31:0] dest;
+  bit [7:0] vector;
+  bit required;
+} notice_t;
+
+typedef struct {
+  bit [7:0] code;
+  bit [15:0] rid;
+  int handle;
+  bit [63:0] info;
+} extra_t;
+
+typedef struct {
+  bit [51:0] word;
+  bit [63:0] operand;
+  int urgent;
+  bit [15:0] rid;
+  bit [15:0] handle;
+  longint issued;
+} posting_t;
+
+typedef struct {
+  bit [51:0] addr;
+  bit [31:0] data;
+  int handles[$];
+  bit done;
+  longint cycle;
+} cwait_t;
+
+// programmed state the model needs
+bit [51:0] table_base;
+int table_size;
+bit compat_pass;
+bit [31:0] own_dest;
+bit [9:0] own_vector;
+bit own_enable;
+int own_messages;
+int own_exact = -1;
+// one table read and four atomics (the word's posting ahead and its own) at the
+// longest memory latency, with room for the delivery and log queues
+int hang_bound = 5 * (300 + 40) + 500;
+
+// entry values and interrupts in flight
+version_t versions[int][$];
+track_t msis[int];
+int bucket[int][$];
+int next_msi;
+int msg_handles[bit [41:0]][$];
+int post_handles[bit [51:0]][$];
+bit fetch_error[int];
+int fetch_count[int];
+longint last_issue[bit [51:0]][int];
+bit containable[bit [15:0]];
+
+// ends of interrupts
+int delivered;
+int posted;
+int merged;
+int faulted;
+int contain_dropped;
+int log_dropped;
+int lost_by_reset;
+int either_way;
+longint latency_sum;
+int latency_count;
+int latency_max;
+
+// postings, notifications and faults beyond the interrupts
+posting_t postings[16];
+notice_t notices[$];
+extra_t extras[$];
+bit [63:0] posted_bits[bit [51:0]];
+bit [63:0] store_operands[bit [51:0]][$];
+int postings_done;
+int postings_failed;
+bit forbidden[bit [45:0]];
+cwait_t cwaits[$];
+
+// fault records seen on the memory port
+record_t records[$];
+int records_written;
+int records_failed;
+int faults_in_records;
+int drops_base;
+int contain_drops_base;
+
+// interrupts lately ended by a message, kept so that a fault record naming one of
+// them can swap it with a waiting interrupt that could have sent the same message
+typedef struct {
+  track_t track;
+  message_t message;
+} delivery_t;
+
+delivery_t by_message[int];
+
+function automatic int by_message_oldest();
+  int first;
+  void'(by_message.first(first));
+  return first;
+endfunction
+
+// +trace=HANDLE prints what happens to one handle
+int trace_handle = -2;
+
+function automatic void trace(int handle, string what);
+  if (handle == trace_handle) $display("%0d: handle %0d: %s", cycle, handle, what);
+endfunction
+
+function automatic bit [41:0] msg_key(bit [31:0] dest, bit [7:0] vector, bit [1:0] kind);
+  return {dest, vector, kind};
+endfunction
+
+function automatic bit listed(int list[$], int value);
+  foreach (list[i]) if (list[i] == value) return 1'b1;
+  return 1'b0;
+endfunction
+
+// a new value of an entry, written to memory at once
+function automatic void set_entry(int handle, bit [127:0] value);
+  version_t v;
+  bit [41:0] key;
+  bit [51:0] word;
+  // the value in memory before the first one written here counts once it may be
+  // cached or in use
+  if (!versions.exists(handle) && (fetch_count.exists(handle) ||
+                                   (bucket.exists(handle) && bucket[handle].size() > 0)))
+    versions[handle].push_back('{read_line(
+      table_base + 52'(16 * handle)), 0, 0});
+  write_line(table_base + 52'(16 * handle), value);
+  v = '{value, cycle, 0};
+  versions[handle].push_back(v);
+  trace(handle, $sformatf("value %h", value));
+  key = msg_key(value[95:64], value[39:32], value[41:40]);
+  if (value[0] && !value[1] && !(msg_handles.exists(key) && listed(msg_handles[key], handle)))
+    msg_handles[key].push_back(handle);
+  word = entry_descriptor(value) + 52'(8 * value[39:38]);
+  if (value[0] && value[1]) begin
+    if (!(post_handles.exists(word) && listed(post_handles[word], handle)))
+      post_handles[word].push_back(handle);
+    forbidden.delete(word[51:6]);
+  end
+endfunction
+
+function automatic bit version_usable(version_t v, longint accepted, longint now, bit delivery);
+  if (v.retired == 0) return 1'b1;
+  return delivery ? v.retired >= now : v.retired > accepted;
+endfunction
+
+function automatic void outcomes_of(int id, longint now, bit delivery, output outcome_t list[$]);
+  track_t m;
+  list.delete();
+  m = msis[id];
+  if (!m.decode.needs_entry) begin
+    list.push_back(m.decode.early);
+    return;
+  end
+  if (versions.exists(int'(m.decode.handle))) begin
+    version_t known[$];
+    known = versions[int'(m.decode.handle)];
+    foreach (known[i])
+      if (version_usable(known[i], m.accepted, now, delivery))
+        list.push_back(entry_outcome(known[i].value, m.rid));
+  end else list.push_back(entry_outcome(read_line(table_base + 52'(16 * m.decode.handle)), m.rid));
+  if (fetch_error.exists(int'(m.decode.handle))) list.push_back(fault_outcome(CODE_TABLE_READ));
+endfunction
+
+function automatic int key_of(track_t m);
+  return m.decode.needs_entry ? int'(m.decode.handle) : NO_ENTRY;
+endfunction
+
+function automatic void end_msi(int id, string how);
+  int key;
+  key = key_of(msis[id]);
+  trace(key, $sformatf("interrupt %0d rid %h ends: %s", id, msis[id].rid, how));
+  for (int i = 0; i < bucket[key].size(); i++)
+    if (bucket[key][i] == id) begin
+      bucket[key].delete(i);
+      break;
+    end
+  msis.delete(id);
+endfunction
+
+function automatic void accept_msi(msi_t a);
+  track_t m;
+  m.accepted = a.cycle;
+  m.rid = a.rid;
+  m.addr = a.addr;
+  m.data = a.data;
+  m.decode = msi_decode(a.addr, a.data, compat_pass, table_size);
+  m.hang_reported = 1'b0;
+  msis[next_msi] = m;
+  trace(key_of(m), $sformatf("interrupt %0d rid %h addr %h data %h accepted", next_msi, m.rid,
+                             m.addr, m.data));
+  bucket[key_of(m)].push_back(next_msi);
+  next_msi++;
+endfunction
+
+// among the interrupts an outcome fits, those with no other outcome go first, then
+// the oldest; an interrupt past the hang bound can only have faulted by then
+function automatic bit preferred(int id, bit only, int best, bit best_only);
+  if (best < 0) return 1'b1;
+  if (only != best_only) return only;
+  return id < best;
+endfunction
+
+function automatic bit too_old(int id, longint now);
+  return now - msis[id].accepted > hang_bound;
+endfunction
+
+// the interrupt a message belongs to; skip is left out
+function automatic int find_message(message_t g, int skip, output bit stale);
+  int best;
+  bit best_only;
+  int keys[$];
+  outcome_t list[$];
+  keys.push_back(NO_ENTRY);
+  if (msg_handles.exists(msg_key(g.dest, g.vector, g.kind)))
+    keys = {keys, msg_handles[msg_key(g.dest, g.vector, g.kind)]};
+  best = -1;
+  best_only = 1'b0;
+  stale = 1'b0;
+  foreach (keys[k])
+    if (bucket.exists(keys[k])) begin
+      int ids[$];
+      ids = bucket[keys[k]];
+      foreach (ids[i]) begin
+        int id;
+        bit fits;
+        bit only;
+        id = ids[i];
+        if (id == skip || msis[id].accepted >= g.cycle || too_old(id, g.cycle)) continue;
+        outcomes_of(id, g.cycle, 1'b1, list);
+        fits = 1'b0;
+        foreach (list[j])
+          if (list[j].kind == OUT_MESSAGE && list[j].dest == g.dest &&
+              list[j].vector == g.vector && list[j].mkind == g.kind)
+            fits = 1'b1;
+        outcomes_of(id, 0, 1'b0, list);
+        only = 1'b1;
+        foreach (list[j])
+          if (!(list[j].kind == OUT_MESSAGE && list[j].dest == g.dest &&
+                list[j].vector == g.vector && list[j].mkind == g.kind))
+            only = 1'b0;
+        if (fits && preferred(id, only, best, best_only)) begin
+          best = id;
+          best_only = only;
+        end
+        if (!fits) begin
+          outcomes_of(id, 0, 1'b0, list);
+          foreach (list[j])
+            if (list[j].kind == OUT_MESSAGE && list[j].dest == g.dest &&
+                list[j].vector == g.vector && list[j].mkind == g.kind)
+              stale = 1'b1;
+        end
+      end
+    end
+  return best;
+endfunction
+
+// remapped and passed-through messages
+function automatic void match_message(message_t g);
+  int best;
+  bit stale;
+  if (own_enable && g.dest == own_dest) begin
+    own_messages++;
+    trace(NO_ENTRY, $sformatf("own message vector %h kind %0d", g.vector, g.kind));
+    if (g.vector != own_vector[7:0] || g.kind != own_vector[9:8])
+      fail($sformatf("own message vector %h kind %0d, MSG_VECTOR %h", g.vector, g.kind, own_vector));
+    return;
+  end
+  if (harness.cpu.notified(g.dest, g.vector)) begin
+    if (g.kind != 0) fail($sformatf("notification to %h with kind %0d", g.dest, g.kind));
+    foreach (notices[i])
+      if (notices[i].dest == g.dest && notices[i].vector == g.vector) begin
+        notices.delete(i);
+        return;
+      end
+    fail($sformatf("notification to %h vector %h that no posting asked for", g.dest, g.vector));
+    return;
+  end
+  best = find_message(g, -1, stale);
+  if (best < 0) begin
+    if (stale)
+      fail($sformatf("message dest %h vector %h kind %0d from an entry value invalidated before it",
+                     g.dest, g.vector, g.kind));
+    else
+      fail($sformatf("message dest %h vector %h kind %0d that no interrupt asked for", g.dest,
+                     g.vector, g.kind));
+    return;
+  end
+  begin
+    int latency;
+    latency = int'(g.cycle - msis[best].accepted);
+    latency_sum += latency;
+    latency_count++;
+    if (latency > latency_max) latency_max = latency;
+  end
+  delivered++;
+  by_message[best] = '{msis[best], g};
+  if (by_message.size() > 512) by_message.delete(by_message_oldest());
+  end_msi(best, $sformatf("message %h %h %0d", g.dest, g.vector, g.kind));
+endfunction
+
+// postings, matched to the oldest interrupt of each vector in the operand
+function automatic void posting_issued(axi_event_t e);
+  posting_t p;
+  bit [63:0] operand;
+  operand = e.data[63:0];
+  if (forbidden.exists(e.addr[51:6]))
+    fail($sformatf("AtomicStore at %h after a completion wait retired every entry naming it",
+                   e.addr));
+  p = '{e.addr, operand, -1, 16'h0, 16'h0, e.cycle};
+  store_operands[e.addr].push_back(operand);
+  for (int b = 0; b < 64; b++) begin
+    int vector;
+    int best;
+    bit best_only;
+    outcome_t list[$];
+    if (!operand[b]) continue;
+    vector = int'(e.addr[4:3]) * 64 + b;
+    best = -1;
+    best_only = 1'b0;
+    if (post_handles.exists(e.addr)) begin
+      int keys[$];
+      keys = post_handles[e.addr];
+      foreach (keys[k]) begin
+        int ids[$];
+        if (!bucket.exists(keys[k])) continue;
+        ids = bucket[keys[k]];
+        foreach (ids[i]) begin
+          int id;
+          bit fits;
+          bit only;
+          id = ids[i];
+          if (msis[id].accepted >= e.cycle || too_old(id, e.cycle)) continue;
+          outcomes_of(id, e.cycle, 1'b0, list);
+          fits = 1'b0;
+          only = 1'b1;
+          foreach (list[j])
+            if (list[j].kind == OUT_POST && list[j].word == e.addr && list[j].vector == vector)
+              fits = 1'b1;
+            else only = 1'b0;
+          if (fits && preferred(id, only, best, best_only)) begin
+            best = id;
+            best_only = only;
+          end
+        end
+      end
+    end
+    if (best < 0) begin
+      fail($sformatf("AtomicStore at %h sets vector %0d that no interrupt waits for", e.addr,
+                     vector));
+      continue;
+    end
+    p.rid = msis[best].rid;
+    p.handle = msis[best].decode.handle[15:0];
+    last_issue[e.addr][vector] = e.cycle;
+    posted++;
+    end_msi(best, $sformatf("posting at %h", e.addr));
+  end
+  begin
+    int d;
+    d = harness.cpu.descriptor_of(e.addr);
+    if (d >= 0 && harness.cpu.desc_urgent[d] >= 0) p.urgent = harness.cpu.desc_urgent[d];
+    else p.urgent = -1;
+  end
+  postings[e.id] = p;
+endfunction
+
+function automatic void posting_failed(int id, bit [51:0] addr);
+  postings_failed++;
+  extras.push_back('{CODE_DESC_ACCESS, postings[id].rid, int'(postings[id].handle), 64'(addr)});
+endfunction
+
+function automatic void posting_loaded(axi_event_t e);
+  bit [63:0] old;
+  posting_t p;
+  p = postings[e.id];
+  if (e.error) begin
+    posting_failed(e.id, e.addr);
+    return;
+  end
+  postings_done++;
+  old = e.old;
+  if (p.urgent < 0) begin
+    if (notify(old, 1'b0) || notify(old, 1'b1)) notices.push_back('{e.cycle, old[63:32], old[15:8],
+                                                                     notify(old, 1'b0) == notify(
+                                                                         old, 1'b1)});
+  end else if (notify(old, p.urgent[0])) notices.push_back('{e.cycle, old[63:32], old[15:8], 1'b1});
+endfunction
+
+// completion waits retire the values they cover
+function automatic void retire(int index);
+  bit [45:0] descriptors[$];
+  if (cwaits[index].done) return;
+  cwaits[index].done = 1'b1;
+  cwaits[index].cycle = cycle;
+  foreach (cwaits[index].handles[k]) begin
+    int h;
+    h = cwaits[index].handles[k];
+    if (!versions.exists(h)) continue;
+    for (int i = 0; i < versions[h].size() - 1; i++)
+      if (versions[h][i].retired == 0) begin
+        versions[h][i].retired = cycle;
+        trace(h, $sformatf("value %h retired", versions[h][i].value));
+        if (versions[h][i].value[0] && versions[h][i].value[1])
+          descriptors.push_back(entry_descriptor(versions[h][i].value) >> 6);
+      end
+  end
+  foreach (descriptors[i]) begin
+    bit named;
+    named = 1'b0;
+    foreach (versions[h]) begin
+      version_t known[$];
+      known = versions[h];
+      foreach (known[j])
+        if (known[j].retired == 0 && known[j].value[1] &&
+            entry_descriptor(known[j].value) >> 6 == descriptors[i])
+          named = 1'b1;
+    end
+    if (!named) begin
+      forbidden[descriptors[i]] = 1'b1;
+      if (harness.mem.word_outstanding({descriptors[i], 6'b0}))
+        fail($sformatf("atomic to descriptor %h outstanding when a completion wait retired it",
+                       {descriptors[i], 6'b0}));
+    end
+  end
+endfunction
+
+function automatic void completion_store(axi_event_t e);
+  foreach (cwaits[i])
+    if (!cwaits[i].done && cwaits[i].addr == e.addr && cwaits[i].data == e.data[31:0]) begin
+      retire(i);
+      return;
+    end
+  // a store that failed is made again once the halted ring restarts
+  foreach (cwaits[i]) if (cwaits[i].addr == e.addr && cwaits[i].data == e.data[31:0]) return;
+  fail($sformatf("completion store of %h at %h that no command asked for", e.data[31:0], e.addr));
+endfunction
+
+// fault records
+function automatic bit fault_possible(int id, bit [7:0] code, longint now, output bit only);
+  outcome_t list[$];
+  bit fits;
+  outcomes_of(id, now, 1'b0, list);
+  fits = 1'b0;
+  only = 1'b1;
+  foreach (list[j])
+    if (list[j].kind == OUT_FAULT && list[j].code == code) fits = 1'b1;
+    else only = 1'b0;
+  return fits;
+endfunction
+
+function automatic int find_fault(record_t r, bit with_info, longint now);
+  int keys[$];
+  int best;
+  bit best_only;
+  keys.push_back(NO_ENTRY);
+  keys.push_back(int'(r.handle));
+  best = -1;
+  best_only = 1'b0;
+  foreach (keys[k])
+    if (bucket.exists(keys[k])) begin
+      int ids[$];
+      ids = bucket[keys[k]];
+      foreach (ids[i]) begin
+        int id;
+        bit only;
+        track_t m;
+        id = ids[i];
+        m = msis[id];
+        if (m.rid != r.rid) continue;
+        if ((record_handle_expected(r.code) ? m.decode.handle[15:0] : 16'h0) != r.handle) continue;
+        if (with_info && r.info != msi_info(m.addr, m.data)) continue;
+        if (fault_possible(id, r.code, now, only) && preferred(id, only, best, best_only)) begin
+          best = id;
+          best_only = only;
+        end
+      end
+    end
+  return best;
+endfunction
+
+function automatic int swap_for_fault(record_t r, longint now);
+  int ids[$];
+  foreach (by_message[id]) begin
+    track_t m;
+    m = by_message[id].track;
+    if (m.rid == r.rid && msi_info(m.addr, m.data) == r.info &&
+        (record_handle_expected(r.code) ? m.decode.handle[15:0] : 16'h0) == r.handle)
+      ids.push_back(id);
+  end
+  foreach (ids[i]) begin
+    int id;
+    int other;
+    bit only;
+    bit stale;
+    id = ids[i];
+    msis[id] = by_message[id].track;
+    bucket[key_of(msis[id])].push_back(id);
+    if (fault_possible(id, r.code, now, only)) begin
+      other = find_message(by_message[id].message, id, stale);
+      if (other >= 0) begin
+        trace(key_of(msis[id]), $sformatf("interrupt %0d takes the message of %0d", other, id));
+        by_message[other] = '{msis[other], by_message[id].message};
+        by_message.delete(id);
+        end_msi(other, "message, swapped");
+        return id;
+      end
+    end
+    msis.delete(id);
+    void'(bucket[key_of(by_message[id].track)].pop_back());
+  end
+  return -1;
+endfunction
+
+function automatic void record_written(axi_event_t e);
+  record_t r;
+  int count;
+  r = decode_record(e.data);
+  records.push_back(r);
+  if (e.error) records_failed++;
+  else records_written++;
+  if (r.zero != 0) fail($sformatf("fault record bits 63:48 are %h", r.zero));
+  count = int'(r.repeats) + 1;
+  if (interrupt_code(r.code)) begin
+    for (int n = 0; n < count; n++) begin
+      int id;
+      id = n == 0 ? find_fault(r, 1'b1, e.cycle) : -1;
+      if (id < 0) id = find_fault(r, 1'b0, e.cycle);
+      if (id < 0 && n == 0) id = swap_for_fault(r, e.cycle);
+      if (id < 0) begin
+        fail($sformatf("fault record code %0d rid %h handle %h info %h repeat %0d: only %0d faults",
+                       r.code, r.rid, r.handle, r.info, r.repeats, n));
+        break;
+      end
+      faulted++;
+      end_msi(id, $sformatf("fault %0d", r.code));
+    end
+    faults_in_records += count;
+    return;
+  end
+  for (int n = 0; n < count; n++) begin
+    int found;
+    found = -1;
+    foreach (extras[i])
+      if (found < 0 && extras[i].code == r.code && extras[i].rid == r.rid &&
+          (extras[i].handle < 0 || extras[i].handle == r.handle) &&
+          (n > 0 || extras[i].info == r.info))
+        found = i;
+    if (found < 0 && r.code == CODE_DESC_ACCESS)
+      foreach (extras[i])
+        if (found < 0 && extras[i].code == r.code && extras[i].info == r.info) found = i;
+    if (found < 0) begin
+      fail($sformatf("fault record code %0d rid %h handle %h info %h that nothing asked for",
+                     r.code, r.rid, r.handle, r.info));
+      break;
+    end
+    extras.delete(found);
+  end
+endfunction
+
+function automatic void fetch_seen(axi_event_t e);
+  int h;
+  if (e.addr < table_base || e.addr >= table_base + (52'd16 << (table_size + 1))) begin
+    fail($sformatf("entry fetch at %h outside the table", e.addr));
+    return;
+  end
+  h = int'((e.addr - table_base) >> 4);
+  if (fetch_count.exists(h)) fetch_count[h]++;
+  else fetch_count[h] = 1;
+  if (e.error) fetch_error[h] = 1'b1;
+  trace(h, $sformatf("fetch %s %h", e.error ? "error" : "read", e.data));
+endfunction
+
+function automatic void process_events();
+  while (msi_accepted.size() > 0) accept_msi(msi_accepted.pop_front());
+  while (axi_events.size() > 0) begin
+    axi_event_t e;
+    e = axi_events.pop_front();
+    case (e.kind)
+      AXI_FETCH: fetch_seen(e);
+      AXI_CW_STORE: completion_store(e);
+      AXI_LOG_WRITE: record_written(e);
+      AXI_STORE_ISSUE: posting_issued(e);
+      AXI_STORE_DONE: begin
+        if (e.error) posting_failed(e.id, e.addr);
+        else begin
+          if (!posted_bits.exists(e.addr)) posted_bits[e.addr] = 0;
+          posted_bits[e.addr] |= e.data[63:0];
+        end
+      end
+      AXI_LOAD_DONE: posting_loaded(e);
+      AXI_ATOMIC_PRESENTED:
+      if (forbidden.exists(e.addr[51:6]))
+        fail($sformatf("atomic presented at %h after a completion wait retired every entry naming it",
+                       e.addr));
+      default: ;
+    endcase
+  end
+  while (messages.size() > 0) match_message(messages.pop_front());
+endfunction
+
+// a posted interrupt whose word and vector were posted after it arrived was merged
+function automatic bit merged_away(int id);
+  outcome_t list[$];
+  outcomes_of(id, cycle, 1'b0, list);
+  foreach (list[j])
+    if (list[j].kind == OUT_POST && last_issue.exists(list[j].word) &&
+        last_issue[list[j].word].exists(int'(list[j].vector)) &&
+        last_issue[list[j].word][int'(list[j].vector)] > msis[id].accepted)
+      return 1'b1;
+  return 1'b0;
+endfunction
+
+function automatic bit can_fault(int id);
+  outcome_t list[$];
+  outcomes_of(id, cycle, 1'b0, list);
+  foreach (list[j]) if (list[j].kind == OUT_FAULT) return 1'b1;
+  return 1'b0;
+endfunction
+
+function automatic void hang_check();
+  int ids[$];
+  foreach (msis[id]) if (cycle - msis[id].accepted > hang_bound) ids.push_back(id);
+  foreach (ids[i]) begin
+    int id;
+    id = ids[i];
+    if (merged_away(id)) begin
+      merged++;
+      either_way += int'(can_fault(id));
+      end_msi(id, "merged");
+    end else if (!can_fault(id) && !containable.exists(msis[id].rid) &&
+                 !msis[id].hang_reported) begin
+      msis[id].hang_reported = 1'b1;
+      fail($sformatf("interrupt rid %h addr %h data %h not ended %0d cycles after it was accepted",
+                     msis[id].rid, msis[id].addr, msis[id].data, cycle - msis[id].accepted));
+    end
+  end
+endfunction
+
+always @(negedge clk) begin
+  process_events();
+  if (cycle % 64 == 0) hang_check();
+end
+
+// reset loses every interrupt and posting in flight
+function automatic void board_reset();
+  lost_by_reset += msis.size();
+  msis.delete();
+  bucket.delete();
+  notices.delete();
+  extras.delete();
+  foreach (cwaits[i]) cwaits[i].done = 1'b1;
+  posted_bits.delete();
+  msi_accepted.delete();
+  axi_events.delete();
+  messages.delete();
+  versions.delete();
+  msg_handles.delete();
+  post_handles.delete();
+  fetch_error.delete();
+  last_issue.delete();
+  containable.delete();
+  forbidden.delete();
+  compat_pass = 1'b0;
+  table_base = '0;
+  table_size = 0;
+  own_enable = 1'b0;
+  drops_base = 0;
+  contain_drops_base = 0;
+endfunction
