@@ -15,6 +15,117 @@ bench with line and branch coverage and with the covergroups of
 branches of ``rtl/irm``. Lines excluded from that figure are listed with their
 reasons in ``dv/cov/exclusions.txt``.
 
+Unit benches
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - bench
+     - what it checks
+   * - ``cache``
+     - Hits and misses, three misses coalesced on one read, a read error
+       faulting all three, invalidation of a range and of every handle,
+       stale fetches (an invalidation while the read is out, between the
+       fill and its replays, and one cycle ahead of a replay, also with that
+       replay killed), the faulting-fill rule, parking with eight engines
+       busy, the three source checks, reserved bits, pass-through and
+       decoded faults, epochs on the busy bits, and a random phase with
+       resets in mid-traffic. Lookups are checked against the window of
+       entry values that the specification allows.
+   * - ``post``
+     - Posting against a memory with real descriptors, both atomics, 1 to
+       300 cycles of latency, responses out of order between engines and in
+       either order within an AtomicLoad, SLVERR on chosen words, a CPU
+       model that consumes and changes SN and NDST by compare-and-swap, the
+       notification rule, urgent postings under SN alone and merged, merges
+       only before the AtomicStore, no overlap of two postings of one word,
+       oldest eligible first, DESC_ACCESS on either atomic, the credit and
+       busy outputs, cycle-5 presentation of a message, a storm on one
+       vector holding one engine and one buffer entry, and resets in
+       mid-traffic.
+
+Top-level suite
+---------------
+
+Every test of ``dv/irm/top`` runs the block with the memory model (50 to 300
+cycles of latency and back-pressure unless the test sets a latency), the CPU
+model, the APB driver and the interrupt sink, and checks every message,
+posting, fault record and register against the reference model. At the end
+of each phase the scoreboard accounts for every accepted MSI as a message, a
+posting, a merge, a logged or merged record, or a counted drop.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``smoke``
+     - Remapped hits and misses and the fields of each message.
+   * - ``hit_latency``
+     - Cycles from the MSI handshake to ``m_int_valid`` for a remapped hit
+       (figure).
+   * - ``remap_throughput``
+     - Remapped interrupts per cycle at all hits from 64 devices with
+       ``m_int`` always ready (figure).
+   * - ``posted``
+     - Notification with ON and SN clear, none with ON set, suppression
+       under SN, an urgent posting under SN with ON set, a follower that
+       collects an urgent merge while the first posting waits on the address
+       channel, and software clearing SN and finding ON.
+   * - ``posting_errors``
+     - SLVERR on each atomic, DESC_ACCESS records, and the same descriptors
+       working after the errors.
+   * - ``post_throughput``
+     - Postings per cycle at all hits, 64 descriptors, memory latency 100
+       cycles (figure).
+   * - ``subhandle_range``
+     - Subhandle addition, the 17-bit sum and HANDLE_RANGE.
+   * - ``compat``
+     - Compatibility format blocked, passed through with each kind, and an
+       invalid kind.
+   * - ``entry_checks``
+     - NOT_PRESENT, RESERVED for each reserved field and value, and each
+       source-check kind passing and failing.
+   * - ``table_read_error``
+     - TABLE_READ on an entry read, and a later read of the same handle.
+   * - ``invalidate``
+     - Invalidate-entries over a range and invalidate-all with completion
+       waits by store and by interrupt, and a posted entry moved to another
+       descriptor behind 300-cycle atomics.
+   * - ``containment``
+     - Containment of a device faulting on uncached handles, the CONTAINED
+       record, ``CONTAIN_DROPS``, release-device, counts that end with their
+       window, and a full table.
+   * - ``fault_log``
+     - Record fields of every code, merging of repeats while the writes are
+       held, a record write error, and a disabled log.
+   * - ``log_overflow``
+     - A full ring, ``LOG_DROPS``, overflow status, and a burst into the full
+       log taken at the port rate.
+   * - ``illegal_command``
+     - Every illegal form halts the ring with its record, and the restart.
+   * - ``command_read_error``
+     - A read error on a command halts the ring with CMD_READ.
+   * - ``registers``
+     - Reset values, read and write fields, W1C bits, PSLVERR on unmapped and
+       misaligned offsets, and the clearing writes.
+   * - ``register_readback``
+     - A read in the transfer after a write sees the written value, also for
+       the registers held by units.
+   * - ``own_interrupt``
+     - ``irq`` as a level, and the own message, where several events before
+       it is sent make one message.
+   * - ``axi_unexpected``
+     - Stray read beats and write responses are dropped and flagged.
+   * - ``reset_mid_traffic``
+     - Reset with interrupts, fetches, postings and commands in flight, and
+       the block serving again after it.
+   * - ``random``
+     - Mixed traffic from many devices over remapped, posted and faulting
+       entries, entry changes with invalidations and completion waits, CPU
+       consumption, SN changes and migrations, and SLVERR, on seeds 1 to 6.
+
 Cover points
 ------------
 
