@@ -113,7 +113,8 @@ one cycle. The same handle can sit in two sets when two requesters use it,
 and an invalidation removes both. Each way carries a faulting bit (entry not
 present or with a reserved bit). A fill that faults may take only an invalid
 way or a faulting way, and is not cached when the set has neither. Other fills
-take an invalid way first and then the way of a per-set round-robin pointer.
+take the lowest invalid way first and then the way of a per-set round-robin
+pointer, which reset sets to way 0 and each such fill moves to the next way.
 
 Fetches
 -------

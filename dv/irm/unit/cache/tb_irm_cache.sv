@@ -1330,6 +1330,33 @@ module tb_irm_cache;
     $display("test replacement done");
   endtask
 
+  // the victim pointer of a set starts at way 0 and moves to the next way
+  task automatic test_victim_order();
+    logic [15:0] rid = 16'h0000;
+    logic [15:0] line[5];
+    int id;
+    int first;
+    int second;
+    for (int i = 0; i < 5; i++) begin
+      line[i] = 16'h402A + 16'(64 * i);
+      write_entry(line[i], good_entry(rid));
+    end
+    for (int i = 0; i < 4; i++) begin
+      id = lookup(rid, line[i]);
+      expect_hit(id, 1'b0, "victim order fill");
+    end
+    id = lookup(rid, line[4]);
+    expect_hit(id, 1'b0, "victim order fifth line");
+    id = lookup(rid, line[0]);
+    expect_hit(id, 1'b0, "victim order first line evicted");
+    first = lookup(rid, line[1]);
+    second = lookup(rid, line[3]);
+    expect_hit(first, 1'b0, "victim order second way evicted");
+    expect_hit(second, 1'b1, "victim order last way kept");
+    wait_idle();
+    $display("test victim order done");
+  endtask
+
   task automatic test_park();
     logic [15:0] rid = 16'h0777;
     logic [15:0] h = 16'h4000;
@@ -1611,6 +1638,7 @@ module tb_irm_cache;
     wait_cycles(3);
     leave_reset();
 
+    test_victim_order();
     test_hit_miss();
     test_coalesce();
     test_invalidate();
