@@ -9,7 +9,7 @@ them sound: a remapped hit presents ``m_int_valid`` in cycle 5, 16 engines
 give about 0.078 postings a cycle against 0.06 at 100 cycles of memory
 latency, each pipeline stage fits a 2.5 ns cycle, and one AXI ID per engine
 meets the ID rule of atomic transactions. Tests are named with their suite
-(``dv/irm/top``) and described in the test plan.
+(``top`` or ``sys`` under ``dv/irm``) and described in the test plan.
 
 .. list-table::
    :header-rows: 1
@@ -30,7 +30,8 @@ meets the ID rule of atomic transactions. Tests are named with their suite
      - A fill writes its tag in cycle 1, where invalidations apply. A fetch
        stays open to stale marking until its last replay has passed cycle 1,
        and replays of a stale fetch read the entry again.
-     - top ``fill_replay_invalidate``, the invalidation model
+     - sys ``fill_replay_invalidate``, ``inv_race_fill``, ``inv_race_replay``,
+       ``inv_race_all``, the invalidation model
    * - M2
      - A device storms one valid posted vector. Each engine issues its first
        atomic a cycle after taking an interrupt, so nothing merges, all 16
@@ -40,7 +41,7 @@ meets the ID rule of atomic transactions. Tests are named with their suite
      - A 16-entry posting buffer, merging into any posting that has not
        issued its first atomic, at most one posting per descriptor word in
        progress, and the oldest eligible posting to a free engine.
-     - top ``posted_storm_isolation``, the posting model
+     - sys ``posted_storm_isolation``, the posting model
    * - M3
      - With SN set, a non-urgent posting sets ON and sends nothing, and an
        urgent posting then sees ON set and sends nothing either. A merge
@@ -48,7 +49,7 @@ meets the ID rule of atomic transactions. Tests are named with their suite
      - medium
      - An urgent posting notifies whenever the old SN is set, and merges OR
        in the urgent bit.
-     - top ``urgent_under_sn``, the posting model
+     - sys ``urgent_under_sn``, top ``posted``, the posting model
    * - M4
      - A device sends an MSI every 15 cycles, each on a new not-present
        handle, below a containment limit counted in slots held, and aims the
@@ -59,7 +60,8 @@ meets the ID rule of atomic transactions. Tests are named with their suite
      - Containment counts faulting fetches per requester over a window, in a
        32-entry table in flops. A faulting entry takes only an invalid or a
        faulting way.
-     - top ``fault_isolation_bad_handles``, ``fault_isolation_cycling``
+     - sys ``isolation_fault_single``, ``isolation_fault_cycling``,
+       ``contain_cycling``, ``contain_below_threshold``
    * - M5
      - A contained device's bit in a 65,536-bit RAM survives a reset in
        mid-traffic, so after reset its MSIs are dropped with no logged cause,
@@ -67,4 +69,4 @@ meets the ID rule of atomic transactions. Tests are named with their suite
      - medium
      - The containment table is 32 entries in flops, cleared by reset, and
        no RAM holds control state that reset must clear.
-     - top ``reset_contained_device``
+     - sys ``reset_contained_device``

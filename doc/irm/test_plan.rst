@@ -1,7 +1,7 @@
 Interrupt remapper test plan
 ============================
 
-The remapper is verified by two unit benches and a top-level suite. The
+The remapper is verified by two unit benches and two top-level suites. The
 unit bench of the entry cache (``dv/irm/unit/cache``) drives ``sk_irm_cache``
 at its pipeline ports, and the unit bench of the posting unit
 (``dv/irm/unit/post``) drives ``sk_irm_post`` with results, memory responses
@@ -125,6 +125,89 @@ posting, a merge, a logged or merged record, or a counted drop.
      - Mixed traffic from many devices over remapped, posted and faulting
        entries, entry changes with invalidations and completion waits, CPU
        consumption, SN changes and migrations, and SLVERR, on seeds 1 to 6.
+
+System suite
+------------
+
+The tests of ``dv/irm/sys`` use the same harness and models as the top-level
+suite and aim at hostile devices, races with software, resets and the targets.
+Races that depend on internal timing sweep the software action over every
+cycle offset of a window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``fill_replay_invalidate``
+     - Three MSIs coalesce on one fetch, and an invalidation and a completion
+       wait come between the fill and the delayed replays. Nothing uses the
+       old entry after the wait, and no atomic reaches the descriptor freed
+       after it (review M1).
+   * - ``invalidation_between_read_and_fill``
+     - The entry changes and is invalidated while its read is outstanding, and
+       the interrupts use the new entry.
+   * - ``inv_race_fill``
+     - An invalidation swept over every cycle offset around the return of an
+       outstanding read of its handle. The old entry is never cached behind it
+       (model counterexample C1).
+   * - ``inv_race_replay``
+     - Two coalesced MSIs on a handle made not present, with the invalidation
+       swept around the first replay (C2).
+   * - ``inv_race_all``
+     - As ``inv_race_replay``, with invalidate-all and a second waiting slot
+       (C3).
+   * - ``table_read_error_coalesced``
+     - An AXI error on an entry read shared by three coalesced interrupts
+       faults all three and caches nothing.
+   * - ``post_words_slow_load``
+     - Two postings to two words of one descriptor, the first AtomicLoad
+       answered 300 cycles late. Exactly one notification, and both vectors
+       handled (posting-model counterexample).
+   * - ``post_load_error_other_word``
+     - SLVERR on an AtomicLoad, then a posting to the other word notifies
+       (posting-model counterexample).
+   * - ``atomic_error_pending``, ``atomic_error_control``
+     - SLVERR on the AtomicStore (no AtomicLoad, no notification) and on the
+       AtomicLoad, each with its DESC_ACCESS record.
+   * - ``urgent_under_sn``
+     - A non-urgent and then an urgent posting under SN, and an urgent
+       interrupt merged into a waiting non-urgent posting. Both urgent cases
+       notify (review M3).
+   * - ``migration_between_atomics``, ``sn_change_between_atomics``
+     - NDST or SN changed by compare-and-swap between the two atomics of a
+       posting. The notification follows the old control word, and no vector
+       is lost.
+   * - ``completion_wait_slow_postings``
+     - A completion wait behind postings answered 300 cycles late completes
+       only after their last responses.
+   * - ``full_log_completion_interrupt``
+     - A completion-wait interrupt with the fault log full is raised without
+       delay.
+   * - ``storm_not_present``, ``storm_beyond_table``, ``storm_other_device``
+     - Storms on a not-present handle, on a handle beyond the table and on
+       another device's handle, each with the log full, while the other
+       devices are served.
+   * - ``contain_cycling``, ``contain_below_threshold``
+     - A device cycling through uncached bad handles is contained, and one
+       cycling at the highest rate below the threshold is never contained
+       (review M4).
+   * - ``reset_alone``, ``reset_mid_traffic_first_cycle``
+     - Reset alone and in mid-traffic, then an MSI, an APB access and a
+       command-ring doorbell from the first cycle after reset.
+   * - ``reset_contained_device``
+     - Reset with a contained device, then an MSI from it in the first cycle
+       after reset is served (review M5).
+   * - ``remap_throughput_64``, ``hit_latency``, ``post_throughput_64``
+     - The throughput and latency figures of record.
+   * - ``isolation_fault_single``, ``isolation_fault_cycling``,
+       ``posted_storm_isolation``
+     - Others' throughput lost to a faulting device (single bad handles,
+       cycling uncached bad handles) and to a posted storm, with 64 devices
+       round robin against the same run with the attacker's turns idle
+       (figures, review M2 and M4).
+   * - ``random``
+     - Mixed traffic, commands, software actions and errors on seeds 1 to 6.
 
 Cover points
 ------------
