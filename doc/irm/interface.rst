@@ -639,7 +639,9 @@ Completion wait
 ~~~~~~~~~~~~~~~
 
 A completion wait completes when every interrupt that used an entry before
-the invalidations ahead of it took effect has ended, as counted in `Faults`_.
+the wait reached the cache, and so before every invalidation ahead of it took
+effect, has ended, as counted in `Faults`_. A completion wait with no
+invalidation ahead of it waits the same way.
 Interrupts that had not yet used an entry (waiting on a fetch, or parked) are
 not waited for, because they will use the entry found after the
 invalidations. The block then writes the store data to the store address if
@@ -791,8 +793,9 @@ Registers
      - CONTAIN_STATUS
      - RO
      - 0
-     - bits 15:0 RID last contained, bit 16 valid, bits 29:24 number of
-       contained requesters
+     - bits 15:0 RID last contained, bit 16 valid (set by the first
+       containment, cleared only by reset), bits 29:24 number of requesters
+       contained now
    * - 0x078
      - CONTAIN_DROPS
      - RO, a write clears

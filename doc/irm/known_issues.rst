@@ -54,6 +54,22 @@ Weaknesses
 - A parked slot is looked up again at most once every few cycles, so a burst
   of parked interrupts drains more slowly than the port rate once an engine
   frees.
+- The set index XORs the handle's low bits with RID bits 10:8 and 2:0. Where
+  handles follow those RID bits, as with handle *k* owned by RID 0x0D00 + *k*,
+  eight handles share one set of four ways, and remapped hits from 64 such
+  devices fall to 0.137 per cycle in a system-suite probe. The figure of
+  record spreads the devices over bus numbers. The specification allows any
+  caching, so this costs throughput and never correctness.
+- A wait for a fetch engine or a slot has no bound, so the random tests check
+  that every interrupt ends within 8,000 cycles rather than within one table
+  read and two atomics of its entry becoming available.
+- The simulator reports a failure of a bound property of the form
+  ``disable iff (!rst_n) a |=> b`` across a reset of one cycle that Verilator
+  passes, so the suites hold reset for at least two cycles.
+- The top-level scoreboard keeps an interrupt merged into a posting open
+  until the end of a phase. If its entry then changes, it can claim a later
+  interrupt's message, so the system suite's random test changes no entry
+  while a posted interrupt on it is in flight.
 - The posting model leaves out epochs, the guest's own runs outside
   notifications, more than one descriptor, completion waits and reset. The
   invalidation model has one fetch engine, never evicts, runs one completion
