@@ -301,7 +301,7 @@ module sk_irm_log_formal (
     end
   end
 
-`ifdef SK_FORMAL_SUM
+`ifdef SK_FORMAL_TOTAL
   // the stages, proved by the other tasks, add up to the whole
   always @(*) begin
     if (initialized && rst_n) begin
@@ -318,7 +318,7 @@ module sk_irm_log_formal (
   end
 `endif
 
-`ifndef SK_FORMAL_SUM
+`ifndef SK_FORMAL_TOTAL
   // writer state, used by every proof
   always @(posedge clk) begin
     if (initialized && rst_n) begin
@@ -345,7 +345,7 @@ module sk_irm_log_formal (
   end
 `endif
 
-`ifdef SK_FORMAL_QUEUE
+`ifdef SK_FORMAL_ENTRIES
   always @(posedge clk) begin
     if (initialized && rst_n) begin
       // an entry holds REPEAT + 1 faults, and the entries hold the queue
@@ -360,7 +360,7 @@ module sk_irm_log_formal (
   end
 `endif
 
-`ifdef SK_FORMAL_SUMS
+`ifdef SK_FORMAL_RUNNING
   always @(posedge clk) begin
     if (initialized && rst_n) begin
       // the entries add up to the queue

@@ -1,14 +1,15 @@
 [tasks]
-prove
+slots4
+slots32
 cover
 
-# four slots. The invariants make the properties 1-inductive, and the prove
-# task also checks that no combinational path runs from s_msi_valid to
-# s_msi_ready. The covers show every slot taken, replays, re-lookups, kills
-# and flips.
+# four slots, then the full 32. The invariants make the properties
+# 1-inductive, and both proofs also check that no combinational path runs
+# from s_msi_valid to s_msi_ready. The covers show every slot taken,
+# replays, re-lookups, kills and flips with four slots.
 [options]
-prove: mode prove
-prove: depth 2
+~cover: mode prove
+~cover: depth 2
 cover: mode cover
 cover: depth 20
 
@@ -16,11 +17,12 @@ cover: depth 20
 smtbmc yices
 
 [script]
-prove: read_slang -D IRM_SLOTS=4 -D IRM_SLOT_W=2 --top sk_irm_msi_formal -f files.f
+slots4: read_slang -D IRM_SLOTS=4 -D IRM_SLOT_W=2 --top sk_irm_msi_formal -f files.f
+slots32: read_slang --top sk_irm_msi_formal -f files.f
 cover: read_slang -D IRM_SLOTS=4 -D IRM_SLOT_W=2 -D SK_FORMAL_COVER --top sk_irm_msi_formal -f files.f
 prep -top sk_irm_msi_formal
-prove: flatten
-prove: select -assert-none w:s_msi_valid %co*:-$dff,$sdff,$dffe,$sdffe,$sdffce,$adff,$adffe,$ff w:s_msi_ready %i
+~cover: flatten
+~cover: select -assert-none w:s_msi_valid %co*:-$dff,$sdff,$dffe,$sdffe,$sdffce,$adff,$adffe,$ff w:s_msi_ready %i
 memory_map
 opt -fast
 

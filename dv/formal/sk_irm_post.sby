@@ -2,22 +2,30 @@
 age
 word
 store
+alone
 place
 cover
 
+# all 1-inductive at full size, 16 engines and 16 buffer entries. age proves
+# that an engine takes exactly one entry, which word, store, alone and place
+# take as given, and place also takes alone's invariants. cover shows merges
+# into an engine with its store waiting, entries held back and a word taken
+# again after its posting ended.
 [options]
 ~cover: mode prove
 ~cover: depth 1
 cover: mode cover
-cover: depth 16
+cover: depth 10
 
 [engines]
-smtbmc bitwuzla
+~cover: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 age: read_slang -D SK_FORMAL_AGE --top sk_irm_post_formal -f files.f
 word: read_slang -D SK_FORMAL_WORD --top sk_irm_post_formal -f files.f
 store: read_slang -D SK_FORMAL_STORE --top sk_irm_post_formal -f files.f
+alone: read_slang -D SK_FORMAL_ALONE --top sk_irm_post_formal -f files.f
 place: read_slang -D SK_FORMAL_PLACE --top sk_irm_post_formal -f files.f
 cover: read_slang -D SK_FORMAL_COVER --top sk_irm_post_formal -f files.f
 prep -top sk_irm_post_formal

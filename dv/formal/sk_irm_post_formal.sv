@@ -36,10 +36,7 @@ module sk_irm_post_formal (
   localparam [3:0] IDLE = 4'd0;
   localparam [3:0] STORE_REQ = 4'd1;
   localparam [3:0] STORE_AW = 4'd2;
-  localparam [3:0] STORE_WAIT = 4'd3;
-  localparam [3:0] LOAD_REQ = 4'd4;
   localparam [3:0] LOAD_AW = 4'd5;
-  localparam [3:0] LOAD_WAIT = 4'd6;
   localparam [3:0] FAULT = 4'd8;
 
   logic                        post_space;
@@ -110,25 +107,19 @@ module sk_irm_post_formal (
   always @(*) if (!initialized) assume (!rst_n);
 
   // engine and buffer state
-  logic [          3:0] state   [ENGINES];
-  logic [ WORD_W-1:0] word    [ENGINES];
-  logic [         63:0] mask    [ENGINES];
+  logic [        3:0] state[ENGINES];
+  logic [ WORD_W-1:0] word [ENGINES];
+  logic [       63:0] mask [ENGINES];
   logic [ENGINES-1:0] epoch;
-  logic [ENGINES-1:0] read_done;
-  logic [ENGINES-1:0] write_done;
   logic [ENGINES-1:0] busy;
   logic [ENGINES-1:0] open;
-  logic [ENGINES-1:0] sealed;
   for (genvar e = 0; e < ENGINES; e++) begin : g_state
     assign state[e] = dut.g_engine[e].u_engine.state_reg;
     assign word[e] = dut.g_engine[e].u_engine.word_reg;
     assign mask[e] = dut.g_engine[e].u_engine.mask_reg;
     assign epoch[e] = dut.g_engine[e].u_engine.epoch_reg;
-    assign read_done[e] = dut.g_engine[e].u_engine.read_done_reg;
-    assign write_done[e] = dut.g_engine[e].u_engine.write_done_reg;
     assign busy[e] = state[e] != IDLE;
     assign open[e] = state[e] == STORE_REQ || state[e] == STORE_AW;
-    assign sealed[e] = busy[e] && !open[e];
   end
 
   wire [ENTRIES-1:0] entry_valid = dut.u_buffer.valid_reg;
@@ -174,19 +165,18 @@ module sk_irm_post_formal (
 
   wire aw_store = eng_aw_valid && eng_aw_atop == `IRM_ATOP_STORE_SET;
 
-  logic [4:0] entries_used;
   logic [4:0] engines_busy;
   always @(*) begin
-    entries_used = '0;
     engines_busy = '0;
-    for (int k = 0; k < ENTRIES; k++) entries_used = entries_used + 5'(entry_valid[k]);
     for (int e = 0; e < ENGINES; e++) engines_busy = engines_busy + 5'(busy[e]);
   end
 
 `ifndef SK_FORMAL_COVER
   for (genvar e = 0; e < ENGINES; e++) begin : g_words
     always @(*) begin
-      if (initialized && rst_n && busy[e]) a_engine_word : assert (word[e][WORD_W-1:WORDS_W] == '0);
+      if (initialized && rst_n && busy[e]) begin
+        a_engine_word : assert (word[e][WORD_W-1:WORDS_W] == '0);
+      end
     end
   end
   for (genvar k = 0; k < ENTRIES; k++) begin : g_entry_words
@@ -319,14 +309,30 @@ module sk_irm_post_formal (
         end
       end
     end
+  end
+`endif
 
+  // the place task takes these from the alone task
+`ifdef SK_FORMAL_ALONE
+`define SK_ALONE_CHECK assert
+`else
+`define SK_ALONE_CHECK assume
+`endif
+`ifdef SK_FORMAL_ALONE
+`define SK_ALONE_USED
+`endif
+`ifdef SK_FORMAL_PLACE
+`define SK_ALONE_USED
+`endif
+`ifdef SK_ALONE_USED
+  for (genvar e = 0; e < ENGINES; e++) begin : g_open
     for (genvar k = 0; k < ENTRIES; k++) begin : g_entry
       always @(*) begin
         if (initialized && rst_n) begin
           // no entry could take a merge of an open posting
-          a_open_alone : assert (!(entry_valid[k] && open[e] &&
-                                   word[e] == dut.u_buffer.word_reg[k] &&
-                                   epoch[e] == entry_epoch[k]));
+          a_open_alone : `SK_ALONE_CHECK (!(entry_valid[k] && open[e] &&
+                                            word[e] == dut.u_buffer.word_reg[k] &&
+                                            epoch[e] == entry_epoch[k]));
         end
       end
     end
@@ -336,8 +342,9 @@ module sk_irm_post_formal (
     for (genvar j = i + 1; j < ENTRIES; j++) begin : g_other
       always @(*) begin
         if (initialized && rst_n && entry_valid[i] && entry_valid[j]) begin
-          a_entry_once : assert (!(dut.u_buffer.word_reg[i] == dut.u_buffer.word_reg[j] &&
-                                   entry_epoch[i] == entry_epoch[j]));
+          a_entry_once : `SK_ALONE_CHECK (!(dut.u_buffer.word_reg[i] ==
+                                            dut.u_buffer.word_reg[j] &&
+                                            entry_epoch[i] == entry_epoch[j]));
         end
       end
     end

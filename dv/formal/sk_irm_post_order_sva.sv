@@ -127,6 +127,11 @@ module sk_irm_post_order_sva (
     end
   end
 
+  // an engine takes exactly one entry
+  wire [ENTRIES-1:0] take_vec = u_buffer.take_vec;
+  a_take_one :
+  assert property (@(posedge clk) disable iff (!rst_n) u_buffer.take |-> $onehot(take_vec));
+
   for (genvar i = 0; i < ENTRIES; i++) begin : g_entry_check
     a_entry_word :
     assert property (@(posedge clk) disable iff (!rst_n)
