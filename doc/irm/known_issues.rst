@@ -48,6 +48,14 @@ Weaknesses
 - A ``LOG_TAIL`` write while a record write is outstanding, a
   ``CONTAIN_DROPS`` write in the cycle of a drop, and the saturation of
   ``LOG_DROPS`` and ``CONTAIN_DROPS`` are not simulated.
+- A fault dropped in the cycle before a write that clears ``LOG_DROPS`` is
+  counted one cycle later, so the clear erases it with the rest of the count.
+  ``CONTAIN_DROPS`` keeps a drop that lands in the clearing cycle. Software
+  that reads the counter and then clears it loses every drop between the two
+  transfers in either case.
+- The proofs (``make formal``) show that no slot is given twice or freed
+  twice, not that every slot is freed, which needs the cache's replays. The
+  posting proof sends postings to the four pending words of one descriptor.
 - The memory-port slots take a new request only when empty, so each channel
   carries at most one request every second cycle. The measured posting rate
   meets its target with this limit.

@@ -209,6 +209,36 @@ cycle offset of a window.
    * - ``random``
      - Mixed traffic, commands, software actions and errors on seeds 1 to 6.
 
+Proofs
+------
+
+``make formal`` proves three properties of the remapper with SymbiYosys by
+k-induction, and runs each property again as concurrent SVA in a simulation
+with random stimulus.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - what it proves
+   * - ``sk_irm_log``
+     - Faults accepted equal the REPEAT + 1 of every record written with an
+       OK response, plus the ``LOG_DROPS`` increments, plus what is held,
+       queued or being written. ``LOG_TAIL`` moves by one only after an OK
+       response. The write channel holds until ready, with one write
+       outstanding. Full size.
+   * - ``sk_irm_msi``
+     - A slot is never given while owned, is freed only while owned, and
+       every owned slot is in exactly one place. ``s_msi_ready`` is a
+       register, and the epoch changes exactly on a FLIP in cycle 1. At 4
+       and at 32 slots.
+   * - ``sk_irm_post``
+     - At most one posting of a word is in the engines at a time, no merge
+       enters a posting whose AtomicStore is out, the store carries every
+       merged bit, a posting merges or takes one entry, and the buffer's
+       ages form an order. Full size, with postings to the four pending
+       words of one descriptor.
+
 Cover points
 ------------
 
