@@ -93,20 +93,11 @@ module sk_irm_csr (
   wire strobed = |s_apb_pstrb;
   wire [`IRM_APB_ADDR_W-1:0] addr = s_apb_paddr;
 
-  function [31:0] merge;
-    input [31:0] old;
-    input [31:0] strobe_mask;
-    input [31:0] value;
-    begin
-      merge = (old & ~strobe_mask) | value;
-    end
-  endfunction
-
   // read view
   wire [31:0] status_view = {26'd0, st_cmd_busy, sticky_reg, st_cmd_halted};
 
-  reg  [31:0] view;
-  reg         mapped;
+  reg [31:0] view;
+  reg mapped;
   always @* begin
     view   = 32'd0;
     mapped = 1'b1;
@@ -156,44 +147,10 @@ module sk_irm_csr (
   assign s_apb_prdata  = (s_apb_psel && !s_apb_pwrite) ? rdata_reg : 32'd0;
   assign s_apb_pslverr = access && error_reg;
 
-  // register writes at the end of the access phase, merged by byte strobe;
-  // each merged word is wider than the field it updates
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] ctrl_merged = merge({{(32 - CTRL_W) {1'b0}}, ctrl_reg}, mask, wdata);
-  wire [31:0] irq_enable_merged = merge({{(32 - `IRM_IRQ_W) {1'b0}}, irq_enable_reg}, mask, wdata);
-  wire [31:0] msg_dest_merged = merge(msg_dest_reg, mask, wdata);
-  wire [31:0] msg_vector_merged = merge(
-      {{(32 - MSG_VECTOR_W) {1'b0}}, msg_vector_reg}, mask, wdata
-  );
-  wire [31:0] table_lo_merged = merge({table_lo_reg, 12'd0}, mask, wdata);
-  wire [31:0] table_hi_merged = merge({12'd0, table_hi_reg}, mask, wdata);
-  wire [31:0] table_size_merged = merge(
-      {{(32 - `IRM_TABLE_SIZE_W) {1'b0}}, table_size_reg}, mask, wdata
-  );
-  wire [31:0] cmd_lo_merged = merge({cmd_lo_reg, 12'd0}, mask, wdata);
-  wire [31:0] cmd_hi_merged = merge({12'd0, cmd_hi_reg}, mask, wdata);
-  wire [31:0] cmd_size_merged = merge(
-      {{(32 - `IRM_RING_SIZE_W) {1'b0}}, cmd_size_reg}, mask, wdata
-  );
-  wire [31:0] cmd_tail_merged = merge(
-      {{(32 - `IRM_RING_INDEX_W) {1'b0}}, cmd_tail_reg}, mask, wdata
-  );
-  wire [31:0] log_lo_merged = merge({log_lo_reg, 12'd0}, mask, wdata);
-  wire [31:0] log_hi_merged = merge({12'd0, log_hi_reg}, mask, wdata);
-  wire [31:0] log_size_merged = merge(
-      {{(32 - `IRM_RING_SIZE_W) {1'b0}}, log_size_reg}, mask, wdata
-  );
-  wire [31:0] log_head_merged = merge(
-      {{(32 - `IRM_RING_INDEX_W) {1'b0}}, log_head_reg}, mask, wdata
-  );
-  wire [31:0] contain_merged = merge(contain_reg, mask, wdata);
-  wire [31:0] cmd_head_merged = merge(
-      {{(32 - `IRM_RING_INDEX_W) {1'b0}}, st_cmd_head}, mask, wdata
-  );
-  wire [31:0] log_tail_merged = merge(
-      {{(32 - `IRM_RING_INDEX_W) {1'b0}}, st_log_tail}, mask, wdata
-  );
-  /* verilator lint_on UNUSEDSIGNAL */
+  // register writes at the end of the access phase, merged by byte strobe
+  // into the word that the address reads, which is in the same place for
+  // every field
+  wire [31:0] merged = (view & ~mask) | wdata;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -215,22 +172,22 @@ module sk_irm_csr (
       contain_reg    <= CONTAIN_RESET;
     end else if (write) begin
       case (addr)
-        `IRM_REG_CTRL:          ctrl_reg <= ctrl_merged[CTRL_W-1:0];
-        `IRM_REG_IRQ_ENABLE:    irq_enable_reg <= irq_enable_merged[`IRM_IRQ_W-1:0];
-        `IRM_REG_MSG_DEST:      msg_dest_reg <= msg_dest_merged;
-        `IRM_REG_MSG_VECTOR:    msg_vector_reg <= msg_vector_merged[MSG_VECTOR_W-1:0];
-        `IRM_REG_TABLE_BASE_LO: table_lo_reg <= table_lo_merged[31:12];
-        `IRM_REG_TABLE_BASE_HI: table_hi_reg <= table_hi_merged[BASE_HI_W-1:0];
-        `IRM_REG_TABLE_SIZE:    table_size_reg <= table_size_merged[`IRM_TABLE_SIZE_W-1:0];
-        `IRM_REG_CMD_BASE_LO:   cmd_lo_reg <= cmd_lo_merged[31:12];
-        `IRM_REG_CMD_BASE_HI:   cmd_hi_reg <= cmd_hi_merged[BASE_HI_W-1:0];
-        `IRM_REG_CMD_SIZE:      cmd_size_reg <= cmd_size_merged[`IRM_RING_SIZE_W-1:0];
-        `IRM_REG_CMD_TAIL:      cmd_tail_reg <= cmd_tail_merged[`IRM_RING_INDEX_W-1:0];
-        `IRM_REG_LOG_BASE_LO:   log_lo_reg <= log_lo_merged[31:12];
-        `IRM_REG_LOG_BASE_HI:   log_hi_reg <= log_hi_merged[BASE_HI_W-1:0];
-        `IRM_REG_LOG_SIZE:      log_size_reg <= log_size_merged[`IRM_RING_SIZE_W-1:0];
-        `IRM_REG_LOG_HEAD:      log_head_reg <= log_head_merged[`IRM_RING_INDEX_W-1:0];
-        `IRM_REG_CONTAIN_CTRL:  contain_reg <= contain_merged;
+        `IRM_REG_CTRL:          ctrl_reg <= merged[CTRL_W-1:0];
+        `IRM_REG_IRQ_ENABLE:    irq_enable_reg <= merged[`IRM_IRQ_W-1:0];
+        `IRM_REG_MSG_DEST:      msg_dest_reg <= merged;
+        `IRM_REG_MSG_VECTOR:    msg_vector_reg <= merged[MSG_VECTOR_W-1:0];
+        `IRM_REG_TABLE_BASE_LO: table_lo_reg <= merged[31:12];
+        `IRM_REG_TABLE_BASE_HI: table_hi_reg <= merged[BASE_HI_W-1:0];
+        `IRM_REG_TABLE_SIZE:    table_size_reg <= merged[`IRM_TABLE_SIZE_W-1:0];
+        `IRM_REG_CMD_BASE_LO:   cmd_lo_reg <= merged[31:12];
+        `IRM_REG_CMD_BASE_HI:   cmd_hi_reg <= merged[BASE_HI_W-1:0];
+        `IRM_REG_CMD_SIZE:      cmd_size_reg <= merged[`IRM_RING_SIZE_W-1:0];
+        `IRM_REG_CMD_TAIL:      cmd_tail_reg <= merged[`IRM_RING_INDEX_W-1:0];
+        `IRM_REG_LOG_BASE_LO:   log_lo_reg <= merged[31:12];
+        `IRM_REG_LOG_BASE_HI:   log_hi_reg <= merged[BASE_HI_W-1:0];
+        `IRM_REG_LOG_SIZE:      log_size_reg <= merged[`IRM_RING_SIZE_W-1:0];
+        `IRM_REG_LOG_HEAD:      log_head_reg <= merged[`IRM_RING_INDEX_W-1:0];
+        `IRM_REG_CONTAIN_CTRL:  contain_reg <= merged;
         default:                ;
       endcase
     end
@@ -256,8 +213,8 @@ module sk_irm_csr (
   assign cfg_cmd_head_write = write && (addr == `IRM_REG_CMD_HEAD) &&
       !ctrl_reg[`IRM_CTRL_CMD_EN] && !st_cmd_busy;
   assign cfg_log_tail_write = write && (addr == `IRM_REG_LOG_TAIL) && !ctrl_reg[`IRM_CTRL_LOG_EN];
-  assign cfg_cmd_head_data = cmd_head_merged[`IRM_RING_INDEX_W-1:0];
-  assign cfg_log_tail_data = log_tail_merged[`IRM_RING_INDEX_W-1:0];
+  assign cfg_cmd_head_data = merged[`IRM_RING_INDEX_W-1:0];
+  assign cfg_log_tail_data = merged[`IRM_RING_INDEX_W-1:0];
   assign cfg_log_drops_clear = write && strobed && (addr == `IRM_REG_LOG_DROPS);
   assign cfg_contain_write = write && (addr == `IRM_REG_CONTAIN_CTRL);
   assign cfg_contain_drops_clear = write && strobed && (addr == `IRM_REG_CONTAIN_DROPS);
