@@ -14,7 +14,7 @@ Not run
 -------
 
 - The layout of the remapper (``make pnr BLOCK=irm``) has not been run. The
-  block synthesizes to 91,853 cells (``make synth``), which is past the
+  block synthesizes to 91,557 cells (``make synth``), which is past the
   40,000 cells up to which a block is laid out whole, so it must be laid out
   at reduced sizes or unit by unit, and the layout settings for either do not
   exist yet. The equivalence check of a routed netlist, the gate-level test
