@@ -53,8 +53,9 @@ internal operation waits, and that operation enters in the following cycle.
      - work
    * - 0
      - msi
-     - port handshake, format decode, handle add and range check, slot
-       taken, or an internal operation selected; stage-1 registers loaded
+     - port handshake, format decode, handle add and range check, set index,
+       slot taken, or an internal operation selected; stage-1 registers
+       loaded
    * - 1
      - msi, cache
      - containment compare (msi), epoch taken or flipped (msi), tag compare
@@ -106,12 +107,14 @@ produce a message or a posting enters only while ``sk_irm_post`` shows room
 for six more of each (``post_space``). Faults never wait: the log drops what
 it cannot take.
 
-The set index is the handle's bits 5:0 XORed with RID bits {10:8, 2:0}. Tags
-hold the whole handle, because the index alone does not give it back, and
-tags and valid bits sit in flops, so an invalidation compares every tag in
-one cycle. The same handle can sit in two sets when two requesters use it,
-and an invalidation removes both. Each way carries a faulting bit (entry not
-present or with a reserved bit). A fill that faults may take only an invalid
+The set index depends on the handle alone. It is the XOR of handle bits 5:0,
+bits 11:6 and bits 15:12 (zero-extended), so the 64 handles of any aligned
+block of 64 fall in 64 different sets, whatever their requesters. The index
+is formed in cycle 0 and held in the stage-1 register ``p1_set``, so the tag
+read of cycle 1 starts from a flop. Tags hold the whole handle, because the
+index alone does not give it back, and tags and valid bits sit in flops, so an
+invalidation compares every tag in one cycle. Each way carries a faulting bit
+(entry not present or with a reserved bit). A fill that faults may take only an invalid
 way or a faulting way, and is not cached when the set has neither. Other fills
 take the lowest invalid way first and then the way of a per-set round-robin
 pointer, which reset sets to way 0 and each such fill moves to the next way.
@@ -213,6 +216,9 @@ table says otherwise. Handshake channels use valid and ready.
    * - ``p1_rid``, ``p1_handle``
      - 16, 16
      - requester and effective handle; INV base handle in ``p1_handle``
+   * - ``p1_set``
+     - 6
+     - set index of ``p1_handle``, used by LOOKUP
    * - ``p1_addr``, ``p1_data``
      - 32, 32
      - the MSI, for PASS decoding and fault records

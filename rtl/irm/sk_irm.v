@@ -94,6 +94,7 @@ module sk_irm (
   wire [     `IRM_FETCH_W-1:0] p1_fetch;
   wire [       `IRM_RID_W-1:0] p1_rid;
   wire [    `IRM_HANDLE_W-1:0] p1_handle;
+  wire [       `IRM_SET_W-1:0] p1_set;
   wire [  `IRM_MSI_ADDR_W-1:0] p1_addr;
   wire [  `IRM_MSI_DATA_W-1:0] p1_data;
   wire [      `IRM_CODE_W-1:0] p1_code;
@@ -267,6 +268,7 @@ module sk_irm (
       .p1_fetch               (p1_fetch),
       .p1_rid                 (p1_rid),
       .p1_handle              (p1_handle),
+      .p1_set                 (p1_set),
       .p1_addr                (p1_addr),
       .p1_data                (p1_data),
       .p1_code                (p1_code),
@@ -321,6 +323,7 @@ module sk_irm (
       .p1_fetch       (p1_fetch),
       .p1_rid         (p1_rid),
       .p1_handle      (p1_handle),
+      .p1_set         (p1_set),
       .p1_addr        (p1_addr),
       .p1_data        (p1_data),
       .p1_code        (p1_code),

@@ -9,6 +9,7 @@ module sk_irm_cache (
     input  wire [    `IRM_FETCH_W-1:0] p1_fetch,
     input  wire [      `IRM_RID_W-1:0] p1_rid,
     input  wire [   `IRM_HANDLE_W-1:0] p1_handle,
+    input  wire [      `IRM_SET_W-1:0] p1_set,
     input  wire [ `IRM_MSI_ADDR_W-1:0] p1_addr,
     input  wire [ `IRM_MSI_DATA_W-1:0] p1_data,
     input  wire [     `IRM_CODE_W-1:0] p1_code,
@@ -80,7 +81,6 @@ module sk_irm_cache (
 
   localparam RID_BUS_LO = 8;
   localparam RID_FUNCTION_LO = 3;
-  localparam INDEX_HALF = SET_W / 2;
 
   // cycle 1 decode
   wire c1_lookup = p1_valid && (p1_op == `IRM_OP_LOOKUP);
@@ -97,12 +97,9 @@ module sk_irm_cache (
   wire [SET_W-1:0] eng_set;
   wire eng_bad;
 
-  // the set index folds requester bits 10:8 and 2:0 into handle bits 5:0, and a
-  // fill takes its handle and set from its engine
+  // a fill takes its handle and set from its engine
   wire [HANDLE_W-1:0] c1_handle = c1_fill ? eng_handle : p1_handle;
-  wire [SET_W-1:0] lookup_set = p1_handle[SET_W-1:0] ^
-      {p1_rid[RID_BUS_LO+INDEX_HALF-1:RID_BUS_LO], p1_rid[INDEX_HALF-1:0]};
-  wire [SET_W-1:0] c1_set = c1_fill ? eng_set : lookup_set;
+  wire [SET_W-1:0] c1_set = c1_fill ? eng_set : p1_set;
 
   // a count of 16 shifts the mask out, so every handle matches
   wire [HANDLE_W-1:0] c1_inv_mask = {HANDLE_W{1'b1}} << p1_count;
@@ -198,6 +195,7 @@ module sk_irm_cache (
   reg [ FETCH_W-1:0] s3_fetch_reg;
   reg [   RID_W-1:0] s3_rid_reg;
   reg [HANDLE_W-1:0] s3_handle_reg;
+  reg [   SET_W-1:0] s3_set_reg;
   reg [  ADDR_W-1:0] s3_addr_reg;
   reg [  DATA_W-1:0] s3_data_reg;
   reg [  CODE_W-1:0] s3_code_reg;
@@ -219,6 +217,7 @@ module sk_irm_cache (
     s3_fetch_reg  <= s2_fetch_reg;
     s3_rid_reg    <= s2_rid_reg;
     s3_handle_reg <= s2_handle_reg;
+    s3_set_reg    <= s2_line_reg[LINE_W-1:WAY_W];
     s3_addr_reg   <= s2_addr_reg;
     s3_data_reg   <= s2_data_reg;
     s3_code_reg   <= s2_code_reg;
@@ -231,8 +230,6 @@ module sk_irm_cache (
   wire s3_pass = s3_op_reg == `IRM_OP_PASS;
   wire c3_miss = s3_valid_reg && s3_lookup && !s3_hit_reg;
   wire c3_wait;
-  wire [  SET_W-1:0] c3_set = s3_handle_reg[SET_W-1:0] ^
-      {s3_rid_reg[RID_BUS_LO+INDEX_HALF-1:RID_BUS_LO], s3_rid_reg[INDEX_HALF-1:0]};
   wire [ENTRY_W-1:0] eng_entry;
   wire eng_error;
   wire [ENTRY_W-1:0] entry = s3_replay ? eng_entry : ram_rdata;
@@ -392,7 +389,7 @@ module sk_irm_cache (
       .c3_miss        (c3_miss),
       .c3_slot        (s3_slot_reg),
       .c3_handle      (s3_handle_reg),
-      .c3_set         (c3_set),
+      .c3_set         (s3_set_reg),
       .c3_fetch       (s3_fetch_reg),
       .c3_wait        (c3_wait),
       .c3_entry       (eng_entry),

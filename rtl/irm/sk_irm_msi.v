@@ -16,6 +16,7 @@ module sk_irm_msi (
     output wire [`IRM_FETCH_W-1:0] p1_fetch,
     output wire [`IRM_RID_W-1:0] p1_rid,
     output wire [`IRM_HANDLE_W-1:0] p1_handle,
+    output wire [`IRM_SET_W-1:0] p1_set,
     output wire [`IRM_MSI_ADDR_W-1:0] p1_addr,
     output wire [`IRM_MSI_DATA_W-1:0] p1_data,
     output wire [`IRM_CODE_W-1:0] p1_code,
@@ -71,6 +72,9 @@ module sk_irm_msi (
 );
 
   localparam COUNT_W = 5;
+  localparam HANDLE_W = `IRM_HANDLE_W;
+  localparam SET_W = `IRM_SET_W;
+  localparam FOLD_W = HANDLE_W - 2 * SET_W;
   // a re-lookup waits until the one before it has left cycle 4, so that it
   // sees fetch_free after that one took an engine
   localparam RELOOK_GAP = 4;
@@ -87,6 +91,7 @@ module sk_irm_msi (
   reg [`IRM_FETCH_W-1:0] fetch_reg;
   reg [`IRM_RID_W-1:0] rid_reg;
   reg [`IRM_HANDLE_W-1:0] handle_reg;
+  reg [SET_W-1:0] set_reg;
   reg [`IRM_MSI_ADDR_W-1:0] addr_reg;
   reg [`IRM_MSI_DATA_W-1:0] data_reg;
   reg [`IRM_CODE_W-1:0] code_reg;
@@ -153,6 +158,16 @@ module sk_irm_msi (
 
   assign read_slot = replay_go ? req_slot : relook_slot;
 
+  // cache set index, every handle bit folded into six. It is formed here so
+  // that the cycle-1 tag read starts from a register.
+  function [SET_W-1:0] set_of;
+    input [HANDLE_W-1:0] handle;
+    begin
+      set_of = handle[SET_W-1:0] ^ handle[2*SET_W-1:SET_W] ^
+          {{(SET_W - FOLD_W) {1'b0}}, handle[HANDLE_W-1:2*SET_W]};
+    end
+  endfunction
+
   // stage-1 registers
   wire flip = valid_reg && op_reg == `IRM_OP_FLIP;
 
@@ -177,6 +192,7 @@ module sk_irm_msi (
       slot_reg   <= take_slot;
       rid_reg    <= s_msi_rid;
       handle_reg <= decode_handle;
+      set_reg    <= set_of(decode_handle);
       addr_reg   <= s_msi_addr;
       data_reg   <= s_msi_data;
       code_reg   <= decode_code;
@@ -184,6 +200,7 @@ module sk_irm_msi (
       slot_reg   <= read_slot;
       rid_reg    <= read_rid;
       handle_reg <= read_handle;
+      set_reg    <= set_of(read_handle);
       addr_reg   <= read_addr;
       data_reg   <= read_data;
     end else if (cop_go) begin
@@ -268,6 +285,7 @@ module sk_irm_msi (
   assign p1_fetch = fetch_reg;
   assign p1_rid = rid_reg;
   assign p1_handle = handle_reg;
+  assign p1_set = set_reg;
   assign p1_addr = addr_reg;
   assign p1_data = data_reg;
   assign p1_code = code_reg;

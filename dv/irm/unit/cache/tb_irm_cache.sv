@@ -37,6 +37,7 @@ module tb_irm_cache;
   logic [`IRM_FETCH_W-1:0] p1_fetch;
   logic [15:0] p1_rid;
   logic [15:0] p1_handle;
+  logic [`IRM_SET_W-1:0] p1_set;
   logic [31:0] p1_addr;
   logic [31:0] p1_data;
   logic [7:0] p1_code;
@@ -93,6 +94,7 @@ module tb_irm_cache;
       .p1_fetch       (p1_fetch),
       .p1_rid         (p1_rid),
       .p1_handle      (p1_handle),
+      .p1_set         (p1_set),
       .p1_addr        (p1_addr),
       .p1_data        (p1_data),
       .p1_code        (p1_code),
@@ -537,6 +539,7 @@ module tb_irm_cache;
       p1_fetch  = 3'(o.fetch);
       p1_rid    = o.rid;
       p1_handle = o.handle;
+      p1_set    = o.op == `IRM_OP_LOOKUP ? set_of(o.handle) : `IRM_SET_W'($urandom());
       p1_addr   = o.addr;
       p1_data   = o.data;
       p1_code   = o.code;
@@ -549,6 +552,7 @@ module tb_irm_cache;
       p1_fetch  = 3'($urandom());
       p1_rid    = 16'($urandom());
       p1_handle = 16'($urandom());
+      p1_set    = `IRM_SET_W'($urandom());
       p1_addr   = $urandom();
       p1_data   = $urandom();
       p1_code   = 8'($urandom());
@@ -1094,6 +1098,17 @@ module tb_irm_cache;
     end
   endtask
 
+  // set of a handle, its bits 5:0, 11:6 and 15:12 XORed
+  function automatic logic [`IRM_SET_W-1:0] set_of(input logic [15:0] h);
+    return h[5:0] ^ h[11:6] ^ {2'b00, h[15:12]};
+  endfunction
+
+  // the handle of aligned block b of 64 handles that falls in set s
+  function automatic logic [15:0] handle_in_set(input logic [`IRM_SET_W-1:0] s,
+                                                input logic [9:0] b);
+    return {b, s ^ b[5:0] ^ {2'b00, b[9:6]}};
+  endfunction
+
   function automatic logic [127:0] good_entry(input logic [15:0] rid);
     return remap_entry(rid, 0, 8'($urandom()), $urandom_range(2, 0), $urandom());
   endfunction
@@ -1285,14 +1300,14 @@ module tb_irm_cache;
   endtask
 
   task automatic test_replacement();
-    // rid 0 puts handle h in set h[5:0]
+    // six handles of one set
     logic [15:0] rid = 16'h0000;
     logic [15:0] good[4];
     logic [15:0] bad[2];
     int id;
     int reads_before;
-    for (int i = 0; i < 4; i++) good[i] = 16'h3005 + 16'(64 * (i + 1));
-    for (int i = 0; i < 2; i++) bad[i] = 16'h3005 + 16'(64 * (i + 5));
+    for (int i = 0; i < 4; i++) good[i] = handle_in_set(6'h05, 10'(16'h00C1 + i));
+    for (int i = 0; i < 2; i++) bad[i] = handle_in_set(6'h05, 10'(16'h00C5 + i));
     for (int i = 0; i < 4; i++) write_entry(good[i], good_entry(rid));
     for (int i = 0; i < 2; i++) write_entry(bad[i], '0);
     invalidate(16'h0000, 16);
@@ -1338,7 +1353,7 @@ module tb_irm_cache;
     int first;
     int second;
     for (int i = 0; i < 5; i++) begin
-      line[i] = 16'h402A + 16'(64 * i);
+      line[i] = handle_in_set(6'h2A, 10'(16'h0100 + i));
       write_entry(line[i], good_entry(rid));
     end
     for (int i = 0; i < 4; i++) begin
@@ -1355,6 +1370,35 @@ module tb_irm_cache;
     expect_hit(second, 1'b1, "victim order last way kept");
     wait_idle();
     $display("test victim order done");
+  endtask
+
+  // handle k owned by rid 0x0D00 + k, four aligned runs of 64 fill all 256 lines
+  task automatic test_set_spread();
+    logic [15:0] base = 16'h6000;
+    logic [15:0] h;
+    logic [15:0] rid;
+    int ids[256];
+    bit seen[64];
+    for (int k = 0; k < 64; k++) seen[k] = 1'b0;
+    for (int k = 0; k < 64; k++) seen[set_of(base + 16'(k))] = 1'b1;
+    for (int k = 0; k < 64; k++) if (!seen[k]) fail($sformatf("set %0d unused by a run of 64", k));
+    for (int k = 0; k < 256; k++) begin
+      h = base + 16'(k);
+      rid = 16'h0D00 + 16'(k);
+      write_entry(h, good_entry(rid));
+    end
+    invalidate(16'h0000, 16);
+    for (int k = 0; k < 256; k++) begin
+      ids[k] = lookup(16'h0D00 + 16'(k), base + 16'(k));
+      if (k % 16 == 15) wait_idle();
+    end
+    wait_idle();
+    for (int k = 0; k < 256; k++) begin
+      ids[k] = lookup(16'h0D00 + 16'(k), base + 16'(k));
+      expect_hit(ids[k], 1'b1, $sformatf("handle %0d of four runs of 64", k));
+    end
+    wait_idle();
+    $display("test set spread done");
   endtask
 
   task automatic test_park();
@@ -1644,6 +1688,7 @@ module tb_irm_cache;
     test_invalidate();
     test_stale();
     test_replacement();
+    test_set_spread();
     test_park();
     test_checks();
     test_pass_fault_kill();
