@@ -57,32 +57,6 @@ module sk_irm_cache_fetch (
   localparam UPPER_HANDLE_W = HANDLE_W - PAGE_HANDLE_W;
   localparam BASE_HIGH_W = BASE_W - UPPER_HANDLE_W;
 
-  function [FETCH_W-1:0] fetch_index;
-    input [FETCHES-1:0] onehot;
-    integer i;
-    begin
-      fetch_index = {FETCH_W{1'b0}};
-      for (i = 0; i < FETCHES; i = i + 1) begin
-        if (onehot[i]) begin
-          fetch_index = fetch_index | i[FETCH_W-1:0];
-        end
-      end
-    end
-  endfunction
-
-  function [SLOT_W-1:0] slot_index;
-    input [SLOTS-1:0] onehot;
-    integer i;
-    begin
-      slot_index = {SLOT_W{1'b0}};
-      for (i = 0; i < SLOTS; i = i + 1) begin
-        if (onehot[i]) begin
-          slot_index = slot_index | i[SLOT_W-1:0];
-        end
-      end
-    end
-  endfunction
-
   // engine outputs
   wire [FETCHES-1:0] open;
   wire [FETCHES-1:0] want_read;
@@ -164,6 +138,25 @@ module sk_irm_cache_fetch (
     end
   end
 
+  wire [FETCH_W-1:0] req_index;
+  wire [ SLOT_W-1:0] take_index;
+
+  sk_onehot_index #(
+      .N(FETCHES),
+      .W(FETCH_W)
+  ) u_req_index (
+      .onehot(req_grant),
+      .index (req_index)
+  );
+
+  sk_onehot_index #(
+      .N(SLOTS),
+      .W(SLOT_W)
+  ) u_take_index (
+      .onehot(take_bit),
+      .index (take_index)
+  );
+
   wire               req_is_fill = |want_fill;
   wire [FETCHES-1:0] take_fill = {FETCHES{req_load && req_is_fill}} & req_grant;
   wire [FETCHES-1:0] take_replay = {FETCHES{req_load && !req_is_fill}} & req_grant;
@@ -179,8 +172,8 @@ module sk_irm_cache_fetch (
   always @(posedge clk) begin
     if (req_load) begin
       req_op_reg    <= req_is_fill ? `IRM_OP_FILL : `IRM_OP_REPLAY;
-      req_fetch_reg <= fetch_index(req_grant);
-      req_slot_reg  <= slot_index(take_bit);
+      req_fetch_reg <= req_index;
+      req_slot_reg  <= take_index;
     end
   end
 
@@ -188,7 +181,7 @@ module sk_irm_cache_fetch (
   wire ar_load_slot = !ar_valid_reg || fetch_ar_ready;
   wire [FETCHES-1:0] ar_grant;
   wire ar_load = ar_load_slot && (|want_read);
-  wire [FETCH_W-1:0] ar_index = fetch_index(ar_grant);
+  wire [FETCH_W-1:0] ar_index;
   reg [PA_W-1:0] ar_addr;
   integer j;
 
@@ -207,6 +200,14 @@ module sk_irm_cache_fetch (
       .req    (want_read),
       .advance(ar_load),
       .grant  (ar_grant)
+  );
+
+  sk_onehot_index #(
+      .N(FETCHES),
+      .W(FETCH_W)
+  ) u_ar_index (
+      .onehot(ar_grant),
+      .index (ar_index)
   );
 
   always @(posedge clk) begin

@@ -23,19 +23,6 @@ module sk_irm_cache_tags (
   localparam LINE_W = SET_W + WAY_W;
   localparam TAG_W = `IRM_HANDLE_W;
 
-  function [WAY_W-1:0] way_index;
-    input [WAYS-1:0] onehot;
-    integer i;
-    begin
-      way_index = {WAY_W{1'b0}};
-      for (i = 0; i < WAYS; i = i + 1) begin
-        if (onehot[i]) begin
-          way_index = way_index | i[WAY_W-1:0];
-        end
-      end
-    end
-  endfunction
-
   // tags and the faulting bit are qualified by valid, so only valid is reset
   reg  [     TAG_W-1:0] tag_reg                                           [0:LINES-1];
   reg  [     LINES-1:0] bad_reg;
@@ -57,7 +44,14 @@ module sk_irm_cache_tags (
   endgenerate
 
   assign hit = |match;
-  assign hit_way = way_index(match);
+
+  sk_onehot_index #(
+      .N(WAYS),
+      .W(WAY_W)
+  ) u_hit_index (
+      .onehot(match),
+      .index (hit_way)
+  );
 
   // a fill takes the line of its handle, then an invalid way, then a faulting
   // way or, for a good entry, the round-robin victim
@@ -67,8 +61,24 @@ module sk_irm_cache_tags (
   wire [WAYS-1:0] faulting_first = faulting & (~faulting + 1'b1);
   wire use_victim = !hit && !(|empty) && !fill_bad;
 
-  wire [WAY_W-1:0] empty_way = way_index(empty_first);
-  wire [WAY_W-1:0] faulting_way = way_index(faulting_first);
+  wire [WAY_W-1:0] empty_way;
+  wire [WAY_W-1:0] faulting_way;
+
+  sk_onehot_index #(
+      .N(WAYS),
+      .W(WAY_W)
+  ) u_empty_index (
+      .onehot(empty_first),
+      .index (empty_way)
+  );
+
+  sk_onehot_index #(
+      .N(WAYS),
+      .W(WAY_W)
+  ) u_faulting_index (
+      .onehot(faulting_first),
+      .index (faulting_way)
+  );
 
   assign fill_way = hit ? hit_way : (|empty) ? empty_way : fill_bad ? faulting_way : set_victim;
   assign fill_cached = hit || (|empty) || !fill_bad || (|faulting);

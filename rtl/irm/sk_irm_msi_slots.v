@@ -37,19 +37,6 @@ module sk_irm_msi_slots (
   localparam N = `IRM_SLOTS;
   localparam [N-1:0] ONE = 1;
 
-  function [`IRM_SLOT_W-1:0] encode;
-    input [N-1:0] onehot;
-    integer i;
-    begin
-      encode = {`IRM_SLOT_W{1'b0}};
-      for (i = 0; i < N; i = i + 1) begin
-        if (onehot[i]) begin
-          encode = encode | i[`IRM_SLOT_W-1:0];
-        end
-      end
-    end
-  endfunction
-
   // slot states, a slot in none of the three is in the pipeline
   reg [N-1:0] free_reg;
   reg [N-1:0] wait_reg;
@@ -89,7 +76,25 @@ module sk_irm_msi_slots (
   wire [N-1:0] free_other = free_reg & ~current;
   wire [N-1:0] first_any = free_reg & ~(free_reg - ONE);
   wire [N-1:0] first_other = free_other & ~(free_other - ONE);
-  wire [`IRM_SLOT_W-1:0] take_slot_next = take_valid ? encode(first_other) : encode(first_any);
+  wire [`IRM_SLOT_W-1:0] first_any_slot;
+  wire [`IRM_SLOT_W-1:0] first_other_slot;
+  wire [`IRM_SLOT_W-1:0] take_slot_next = take_valid ? first_other_slot : first_any_slot;
+
+  sk_onehot_index #(
+      .N(N),
+      .W(`IRM_SLOT_W)
+  ) u_any_index (
+      .onehot(first_any),
+      .index (first_any_slot)
+  );
+
+  sk_onehot_index #(
+      .N(N),
+      .W(`IRM_SLOT_W)
+  ) u_other_index (
+      .onehot(first_other),
+      .index (first_other_slot)
+  );
 
   assign take_space = take_valid ? |free_other : |free_reg;
 
@@ -129,7 +134,14 @@ module sk_irm_msi_slots (
 
   assign relook_any  = |parked_reg;
   assign relook_more = |parked_next;
-  assign relook_slot = encode(relook_grant);
+
+  sk_onehot_index #(
+      .N(N),
+      .W(`IRM_SLOT_W)
+  ) u_relook_index (
+      .onehot(relook_grant),
+      .index (relook_slot)
+  );
 
   assign take_slot   = take_slot_reg;
   assign read_rid    = rid_reg[read_slot];

@@ -68,6 +68,58 @@ module tb_lib;
       .rdata(ram_rdata)
   );
 
+  // one-hot encoders at several widths, the 5-bit one not a power of two
+  logic [ 1:0] onehot2;
+  logic [ 0:0] index2;
+  logic [ 3:0] onehot4;
+  logic [ 1:0] index4;
+  logic [ 4:0] onehot5;
+  logic [ 2:0] index5;
+  logic [ 7:0] onehot8;
+  logic [ 2:0] index8;
+  logic [31:0] onehot32;
+  logic [ 4:0] index32;
+
+  sk_onehot_index #(
+      .N(2),
+      .W(1)
+  ) u_index2 (
+      .onehot(onehot2),
+      .index (index2)
+  );
+
+  sk_onehot_index #(
+      .N(4),
+      .W(2)
+  ) u_index4 (
+      .onehot(onehot4),
+      .index (index4)
+  );
+
+  sk_onehot_index #(
+      .N(5),
+      .W(3)
+  ) u_index5 (
+      .onehot(onehot5),
+      .index (index5)
+  );
+
+  sk_onehot_index #(
+      .N(8),
+      .W(3)
+  ) u_index8 (
+      .onehot(onehot8),
+      .index (index8)
+  );
+
+  sk_onehot_index #(
+      .N(32),
+      .W(5)
+  ) u_index32 (
+      .onehot(onehot32),
+      .index (index32)
+  );
+
   logic [WIDTH-1:0] queue[$];
   logic [31:0] ram_model[64];
   bit ram_written[64];
@@ -138,6 +190,35 @@ module tb_lib;
     advance = 1'b0;
   endtask
 
+  // a zero input gives 0, one set bit its position, several the OR of theirs
+  function automatic int expected_index(input logic [31:0] bits, input int n);
+    int index = 0;
+    for (int i = 0; i < n; i++) if (bits[i]) index |= i;
+    return index;
+  endfunction
+
+  task automatic check_index(input logic [31:0] bits);
+    onehot2  = bits[1:0];
+    onehot4  = bits[3:0];
+    onehot5  = bits[4:0];
+    onehot8  = bits[7:0];
+    onehot32 = bits;
+    #0.1;
+    if (int'(index2) != expected_index(bits, 2) || int'(index4) != expected_index(bits, 4) ||
+        int'(index5) != expected_index(bits, 5) || int'(index8) != expected_index(bits, 8) ||
+        int'(index32) != expected_index(bits, 32)) begin
+      $error("index: input %h gives %0d %0d %0d %0d %0d", bits, index2, index4, index5, index8,
+             index32);
+      errors++;
+    end
+  endtask
+
+  task automatic check_encoders();
+    check_index('0);
+    for (int i = 0; i < 32; i++) check_index(32'd1 << i);
+    for (int i = 0; i < 200; i++) check_index($urandom);
+  endtask
+
   task automatic check_ram();
     logic [5:0] address;
     for (int cycle = 0; cycle < 400; cycle++) begin
@@ -171,6 +252,11 @@ module tb_lib;
     ram_we = 1'b0;
     ram_addr = '0;
     ram_wdata = '0;
+    onehot2 = '0;
+    onehot4 = '0;
+    onehot5 = '0;
+    onehot8 = '0;
+    onehot32 = '0;
     for (int i = 0; i < 64; i++) begin
       ram_model[i]   = 'x;
       ram_written[i] = 1'b0;
@@ -195,6 +281,7 @@ module tb_lib;
 
     check_arbiter();
     check_ram();
+    check_encoders();
 
     if (errors == 0) begin
       $display("TEST PASSED lib");
