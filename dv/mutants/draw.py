@@ -1,9 +1,11 @@
 #!/usr/bin/env python3
 """Draw one-line RTL faults with shuf and append them to the mutant table.
 
-Usage: draw.py COUNT SEED [BLOCK]. Lines are drawn once across the units of
-the block (iommu unless irm is given), half of them in control logic; rows
-already in the table are kept, and new draws only add rows.
+Usage: draw.py COUNT SEED [BLOCK [KIND]]. Lines are drawn once across the
+units of the block (iommu unless irm is given), half of them in control logic,
+or all of one kind (control or data) when KIND is given; rows already in the
+table are kept, lines that they hold are not drawn again, and new draws only
+add rows.
 """
 import glob
 import os
@@ -99,14 +101,19 @@ def main():
     existing = []
     if os.path.exists(TABLE):
         existing = [l.rstrip("\n").split("\t") for l in open(TABLE) if not l.startswith("id\t")]
+    kind = sys.argv[4] if len(sys.argv) > 4 else None
     taken = {(row[2], row[3]) for row in existing}
-    pool = [c for c in candidates(block) if (c[1], str(c[2])) not in taken]
+    # a row's line may have moved since its draw, so its text is taken too
+    taken_text = {(row[2], row[6]) for row in existing}
+    pool = [c for c in candidates(block) if (c[1], str(c[2])) not in taken
+            and (c[1], open(c[1]).read().split("\n")[c[2] - 1].strip()) not in taken_text]
     if not pool:
         sys.exit(f"no lines to draw in the units of {block}")
     keys = [f"{u}:{p}:{n}:{k}" for u, p, n, k in pool]
     drawn = shuf(keys, seed)
-    control = [d for d in drawn if d.endswith(":control")][: count - count // 2]
-    data = [d for d in drawn if d.endswith(":data")][: count // 2]
+    control_count = {None: count - count // 2, "control": count, "data": 0}[kind]
+    control = [d for d in drawn if d.endswith(":control")][:control_count]
+    data = [d for d in drawn if d.endswith(":data")][: count - control_count]
     next_id = max((int(row[0]) for row in existing), default=0) + 1
     with open(TABLE, "a") as out:
         if not existing:
