@@ -2,16 +2,29 @@
 BUILD ?= build
 SEED ?= 1
 
-# blocks of every target: iommu, irm (the interrupt remapper) or both
-BLOCK ?= iommu irm
-ifneq ($(filter-out iommu irm,$(BLOCK)),)
-$(error BLOCK takes iommu, irm or both, not $(BLOCK))
+# blocks of every target: iommu, irm (the interrupt remapper), atc (the
+# address translation cache), or any of them
+BLOCK ?= iommu irm atc
+ifneq ($(filter-out iommu irm atc,$(BLOCK)),)
+$(error BLOCK takes iommu, irm or atc, not $(BLOCK))
 endif
 
 RTL_F_iommu := rtl/sk_iommu.f
 RTL_F_irm := rtl/irm/sk_irm.f
+RTL_F_atc := rtl/atc/sk_atc.f
 TOP_iommu := sk_iommu
 TOP_irm := sk_irm
+TOP_atc := sk_atc
+
+# A block whose file list names nothing but include folders has no RTL yet.
+# Every target prints one line for it and checks nothing, and a missing file
+# list counts as RTL so that the tools fail on it.
+has_rtl = $(if $(wildcard $(RTL_F_$(1))),$(filter-out +incdir+%,$(file < $(RTL_F_$(1)))),missing)
+BUILT := $(foreach block,$(BLOCK),$(if $(call has_rtl,$(block)),$(block)))
+not_built = @$(foreach block,$(filter-out $(BUILT),$(BLOCK)),echo "$(block): no RTL yet, $(1)";) true
+NOTHING_lint := nothing to lint
+NOTHING_elab := nothing to elaborate
+NOTHING_synth := nothing to synthesize
 
 include tools/tools.mk
 
@@ -19,7 +32,8 @@ include tools/tools.mk
 # suite is dv/SUITE/tb.f with top module tb_SUITE and lines of NAME SEED in
 # dv/SUITE/tests.txt, where a third word "known" marks a listed known issue
 # that is reported but does not fail the target. The remapper's benches are
-# laid out the same way under dv/irm, with top modules tb_irm_NAME.
+# laid out the same way under dv/irm, with top modules tb_irm_NAME, and the
+# translation cache's under dv/atc, with top modules tb_atc_NAME.
 
 .PHONY: all ci tools-check lint test sim-unit sim-suite elab model synth pnr clean coverage formal mutants
 
@@ -29,7 +43,8 @@ ci: lint test elab coverage formal mutants
 
 # blocks run side by side, each in its own sub-make
 lint elab synth:
-	@$(MAKE) --no-print-directory -j$(words $(BLOCK)) -O $(addprefix $@-,$(BLOCK))
+	$(call not_built,$(NOTHING_$@))
+	$(if $(BUILT),@$(MAKE) --no-print-directory -j$(words $(BUILT)) -O $(addprefix $@-,$(BUILT)))
 
 lint-%:
 	verilator --lint-only -Wall --top-module $(TOP_$*) -f $(RTL_F_$*)
@@ -44,12 +59,14 @@ test:
 mutants:
 	python3 dv/mutants/run.py $(addprefix block=,$(BLOCK))
 
-# one bench at a time: BLOCK=irm takes the remapper's, any other value the IOMMU's
-ifeq ($(strip $(BLOCK)),irm)
-BENCH_DV := dv/irm
-BENCH_BUILD := $(BUILD)/irm
-BENCH_PREFIX := irm_
-BENCH_TOP := $(TOP_irm)
+# one bench at a time: BLOCK=irm or BLOCK=atc takes that block's benches, any
+# other value the IOMMU's
+COMPANION := $(if $(filter 1,$(words $(BLOCK))),$(filter irm atc,$(BLOCK)))
+ifneq ($(COMPANION),)
+BENCH_DV := dv/$(COMPANION)
+BENCH_BUILD := $(BUILD)/$(COMPANION)
+BENCH_PREFIX := $(COMPANION)_
+BENCH_TOP := $(TOP_$(COMPANION))
 else
 BENCH_DV := dv
 BENCH_BUILD := $(BUILD)
@@ -95,13 +112,19 @@ unit_layout = $(call pnr_unit,$(1),$(BUILD)/pnr/$(1),$(RTL_F_$(call unit_block,$
 pnr: UNITS ?= $(foreach block,$(BLOCK),$(PNR_UNITS_$(block)))
 pnr:
 	@mkdir -p $(BUILD)/pnr
+	$(call not_built,nothing to lay out)
 	$(foreach unit,$(UNITS),$(call unit_layout,$(unit));)
 	$(if $(filter iommu,$(BLOCK)),$(call pnr_gate,$(BUILD)/pnr/$(TOP_iommu)))
-	python3 syn/pnr_report.py --build $(BUILD)/pnr \
-	  $(if $(filter iommu,$(BLOCK)),--block $(TOP_iommu)) $(UNITS)
+	$(if $(strip $(UNITS)),python3 syn/pnr_report.py --build $(BUILD)/pnr \
+	  $(if $(filter iommu,$(BLOCK)),--block $(TOP_iommu)) $(UNITS))
+
+# protocol models of each block, model/NAME.m
+MODELS_iommu := invalidation pipeline
+MODELS_irm := irm_posting irm_invalidation
+MODELS_atc := atc_protocol atc_pipeline
 
 model:
-	$(MAKE) -C model
+	$(MAKE) -C model $(foreach block,$(BLOCK),$(MODELS_$(block)))
 
 coverage:
 	python3 dv/cov/coverage.py --build $(BUILD)/cov $(addprefix --block=,$(BLOCK))
@@ -121,7 +144,8 @@ FORMAL_RUNS = $(foreach block,$(BLOCK),$(addprefix proof-,$(PROOFS_$(block))) \
 
 formal:
 	@mkdir -p $(BUILD)/formal
-	@$(foreach block,$(BLOCK),$(if $(PROOFS_$(block))$(PROOF_SIMS_$(block)),,echo "$(block): no proofs listed";)) true
+	$(call not_built,no proofs to run)
+	@$(foreach block,$(BUILT),$(if $(PROOFS_$(block))$(PROOF_SIMS_$(block)),,echo "$(block): no proofs listed";)) true
 	$(if $(strip $(FORMAL_RUNS)),@$(MAKE) --no-print-directory -k -j4 -O $(FORMAL_RUNS))
 
 proof-%:

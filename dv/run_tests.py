@@ -2,7 +2,8 @@
 """Run the unit and top-level tests in parallel and print one summary line.
 
 Usage: run_tests.py [--block=BLOCK ...] [NAME or KIND ...]. Without --block
-both blocks run. The remapper's kinds carry the prefix irm- (irm-unit, irm-top).
+every block runs. The kinds of the remapper and the translation cache carry
+the prefixes irm- and atc- (irm-unit, atc-top).
 """
 import argparse
 import concurrent.futures
@@ -19,7 +20,16 @@ BUILD = os.environ.get("BUILD", "build")
 BLOCKS = {
     "iommu": {"dv": "dv", "prefix": "", "rtl": "rtl/sk_iommu.f"},
     "irm": {"dv": "dv/irm", "prefix": "irm", "rtl": "rtl/irm/sk_irm.f"},
+    "atc": {"dv": "dv/atc", "prefix": "atc", "rtl": "rtl/atc/sk_atc.f"},
 }
+
+
+def has_rtl(block):
+    """False while the file list names nothing but include folders"""
+    path = BLOCKS[block]["rtl"]
+    if not os.path.exists(path):
+        return True
+    return any(not word.startswith("+incdir+") for word in open(path).read().split())
 
 
 def kind_of(block, bench):
@@ -84,10 +94,15 @@ def main():
     parser.add_argument("only", nargs="*")
     args = parser.parse_args()
 
-    # a selected block without its file list or its tests fails
+    # a selected block without its file list or its tests fails, and one
+    # without RTL yet is listed and runs nothing
     failed = 0
     tests = []
+    unbuilt = []
     for block in args.block or BLOCKS:
+        if not has_rtl(block):
+            unbuilt.append(block)
+            continue
         found = block_tests(block)
         if args.only:
             found = [t for t in found if t[1] in args.only or t[0] in args.only]
@@ -100,7 +115,12 @@ def main():
             print(f"FAIL               {block}: no tests found")
             failed += 1
         tests += found
+    for block in unbuilt:
+        print(f"{block}: no RTL yet, no tests to run")
     if not tests and not failed:
+        if unbuilt:
+            print("test: 0 passed, 0 failed")
+            return 0
         print("no tests found")
         return 1
 

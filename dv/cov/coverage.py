@@ -13,7 +13,7 @@ import time
 # bench lists of dv/run_tests.py, with no bytecode left in the tree
 sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-from run_tests import BLOCKS, benches, passed  # noqa: E402
+from run_tests import BLOCKS, benches, has_rtl, passed  # noqa: E402
 
 LIMIT = 90.0
 SECTIONS = ["Tests", "Line and branch coverage", "Cover points", "Exclusions"]
@@ -24,6 +24,7 @@ EXCLUSIONS = "dv/cov/exclusions.txt"
 PLANS = {
     "iommu": ("dv/cov/sk_cover.sv", "doc/test_plan.rst", "dv/cov/known_misses.txt"),
     "irm": ("dv/cov/sk_irm_cover.sv", "doc/irm/test_plan.rst", "dv/cov/irm_known_misses.txt"),
+    "atc": ("dv/cov/sk_atc_cover.sv", "doc/atc/test_plan.rst", "dv/cov/atc_known_misses.txt"),
 }
 
 VERILATOR = [
@@ -131,8 +132,8 @@ def excluded(rules, path, line):
 
 def unit_of(path):
     parts = path.split("/")
-    if parts[1] == "irm":
-        # sk_irm_UNIT.v and sk_irm_UNIT_PART.v
+    if parts[1] in ("irm", "atc"):
+        # sk_BLOCK_UNIT.v and sk_BLOCK_UNIT_PART.v
         words = os.path.splitext(parts[-1])[0].split("_")
         return words[2] if len(words) > 2 else "top"
     return parts[1] if len(parts) > 2 else "top"
@@ -141,7 +142,10 @@ def unit_of(path):
 def rule_blocks(path):
     if path.startswith("rtl/lib/"):
         return set(BLOCKS)
-    return {"irm"} if path.startswith("rtl/irm/") else {"iommu"}
+    for block in ("irm", "atc"):
+        if path.startswith(f"rtl/{block}/"):
+            return {block}
+    return {"iommu"}
 
 
 def code_coverage(points, rules):
@@ -215,6 +219,12 @@ def main():
     parser.add_argument("--block", action="append", choices=sorted(BLOCKS))
     args = parser.parse_args()
     blocks = args.block or list(BLOCKS)
+    for block in [b for b in blocks if not has_rtl(b)]:
+        print(f"{block}: no RTL yet, no coverage to measure")
+        blocks.remove(block)
+    if not blocks:
+        print("coverage: nothing measured")
+        return 0
 
     root = args.build
     for folder in ("data", "logs"):

@@ -2,7 +2,7 @@
 """Draw one-line RTL faults with shuf and append them to the mutant table.
 
 Usage: draw.py COUNT SEED [BLOCK]. Lines are drawn once across the units of
-the block (iommu unless irm is given), half of them in control logic; rows
+the block (iommu unless irm or atc is given), half of them in control logic; rows
 already in the table are kept, and new draws only add rows.
 """
 import glob
@@ -23,6 +23,8 @@ UNITS = {
     "iommu": {unit: f"rtl/{unit}/*.v" for unit in ["req", "ctx", "tlb", "ptw", "cmd", "evt", "csr"]},
     "irm": {f"irm_{unit}": f"rtl/irm/sk_irm_{unit}*.v"
             for unit in ["msi", "cache", "post", "cmd", "log", "csr"]},
+    "atc": {f"atc_{unit}": f"rtl/atc/sk_atc_{unit}*.v"
+            for unit in ["req", "cache", "trq", "prq", "inv", "csr"]},
 }
 OPERATORS = [
     ("==", "!="),
@@ -81,16 +83,16 @@ def mutate(text, pick):
 
 
 def test_of(block, unit):
-    # a remapper unit without a bench of its own gets the first test of the
-    # top-level suite, and its rows can name a better one by hand
+    # a companion block's unit without a bench of its own gets the first test
+    # of the block's top-level suite, and its rows can name a better one by hand
     if block == "iommu":
         return f"unit:{unit}"
     found = {bench[:2]: bench for bench in benches(block)}
     name = unit.split("_", 1)[1]
-    if ("irm-unit", name) in found:
-        return f"irm-unit:{name}"
-    test, seed, _ = found[("irm-top", "top")][4][0]
-    return f"irm-top:{test}@{seed}"
+    if (f"{block}-unit", name) in found:
+        return f"{block}-unit:{name}"
+    test, seed, _ = found[(f"{block}-top", "top")][4][0]
+    return f"{block}-top:{test}@{seed}"
 
 
 def main():

@@ -18,7 +18,7 @@ import sys
 # bench lists of dv/run_tests.py, with no bytecode left in the tree
 sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-from run_tests import BLOCKS, make_command, passed  # noqa: E402
+from run_tests import BLOCKS, has_rtl, make_command, passed  # noqa: E402
 
 TABLE = "dv/mutants/table.tsv"
 BUILD = os.path.abspath(os.environ.get("BUILD", "build"))
@@ -28,7 +28,10 @@ TIMEOUT = 600
 
 
 def block_of(path):
-    return "irm" if path.startswith("rtl/irm/") else "iommu"
+    for block in ("irm", "atc"):
+        if path.startswith(f"rtl/{block}/"):
+            return block
+    return "iommu"
 
 
 def rows(units):
@@ -96,6 +99,12 @@ def main():
     override = [a.split("=", 1)[1] for a in args if a.startswith("test=")]
     blocks = [a.split("=", 1)[1] for a in args if a.startswith("block=")] or list(BLOCKS)
     units = [a for a in args if not a.isdigit() and "=" not in a]
+    for block in [b for b in blocks if not has_rtl(b)]:
+        if not units and not only:
+            print(f"{block}: no RTL yet, no mutants to run")
+        blocks.remove(block)
+    if not blocks:
+        return 0
     waived = set()
     if os.path.exists(WAIVED):
         waived = {l.split("\t")[0] for l in open(WAIVED) if l.strip() and not l.startswith("id\t")}
