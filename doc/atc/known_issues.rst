@@ -1,0 +1,92 @@
+Address translation cache known issues
+======================================
+
+Each entry gives the issue and its reason. The translation cache is specified
+and its architecture and test plan are written, but no RTL exists yet.
+
+Features not built
+------------------
+
+Every feature of the block is unbuilt. The six units (``sk_atc_req``,
+``sk_atc_cache``, ``sk_atc_trq``, ``sk_atc_prq``, ``sk_atc_inv`` and
+``sk_atc_csr``) and the top level ``sk_atc`` have no RTL, so the block
+translates, forwards, aborts, invalidates and logs nothing yet.
+``rtl/atc/sk_atc.f`` lists only the include folder, and ``syn/sk_atc.sdc``
+holds the 400 MHz constraints that the block will be synthesized with.
+
+Nothing of the verification exists either: the unit benches of the request
+tracker and the invalidation unit, the ``top`` and ``sys`` suites, the DMA and
+host models, the reference model package, the covergroups, the proofs and the
+block's mutant rows are all planned in the test plan and not written.
+
+Make targets
+------------
+
+A block whose file list names no source is reported as not built. Each target
+prints one line for it and checks nothing, and the other two blocks run as
+before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - what it does for ``atc``
+   * - ``make lint``
+     - prints ``atc: no RTL yet, nothing to lint``
+   * - ``make test``
+     - prints ``atc: no RTL yet, no tests to run``
+   * - ``make elab``
+     - prints ``atc: no RTL yet, nothing to elaborate``
+   * - ``make coverage``
+     - prints ``atc: no RTL yet, no coverage to measure``
+   * - ``make formal``
+     - prints ``atc: no RTL yet, no proofs to run``
+   * - ``make mutants``
+     - prints ``atc: no RTL yet, no mutants to run``
+   * - ``make synth``
+     - prints ``atc: no RTL yet, nothing to synthesize``
+   * - ``make pnr``
+     - prints ``atc: no RTL yet, nothing to lay out``
+   * - ``make model``
+     - runs ``model/atc_protocol.m`` and ``model/atc_pipeline.m``, and fails
+       while either is missing
+
+Once the file list names a source, every target treats the block as built,
+and a target then fails where the block lacks what it checks (benches, cover
+points, proofs or mutant rows), as it does for the other blocks.
+
+Targets missed
+--------------
+
+None has been measured. Each target figure of the architecture is
+unmeasured until its test in the system suite exists.
+
+Not run
+-------
+
+- No test, coverage run, proof, mutant, synthesis or layout of the block has
+  been run, because there is no RTL.
+- The protocol models have not been run on this revision.
+
+Failing tests
+-------------
+
+None exist.
+
+Weaknesses
+----------
+
+These follow from the architecture and are expected, not measured.
+
+- The 16-cycle limit per function holds a function's own fills, replays and
+  re-lookups while other functions wait, so 16 requests joined on one
+  translation take at least 256 cycles to be replayed under load.
+- A parked request is looked up again only when its function has room for a
+  translation slot, so a request parked at the cap waits for one of its
+  function's translations to end even when another request has meanwhile
+  filled its page.
+- Denied translations are cached like any other, so a function whose every
+  request is denied takes cache entries in the sets its pages hash to.
+- Three sets of overflow vectors of 64 × 32 bits (6,144 flops) are kept so
+  that the queue never refuses an invalidation, and a function that
+  overflows is swept whole, which costs 256 scan operations.

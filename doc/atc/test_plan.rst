@@ -1,0 +1,407 @@
+Address translation cache test plan
+===================================
+
+The translation cache is to be verified by two unit benches, a top-level
+suite and a system suite, all under ``dv/atc``. None of them exists yet,
+because the block has no RTL, and every bench, test, cover point and proof
+below is planned. The tests and the reference model are written from the
+interface specification, and where they and the RTL disagree the
+specification decides which is fixed.
+
+The unit bench of the request tracker (``unit/req``) drives ``sk_atc_req`` at
+its ports and unit channels, with the pipeline results, translation slot and
+page request outcomes, scans and epochs played by the bench. The unit bench
+of the invalidation unit (``unit/inv``) drives ``sk_atc_inv`` with ``s_inv``,
+``m_inv_cpl`` back-pressure, scan grants and the busy inputs of the drain. The
+other units are checked only through the block.
+
+The suites (``top`` and ``sys``) drive ``sk_atc`` through these models:
+
+- A DMA model that issues requests from 64 functions, obeys ``dma_room``,
+  uses every tag at most once at a time, checks stream order and exactly-once
+  endings, and reports each forwarded read on ``s_cpl`` 50 to 500 cycles
+  after its ``m_dma`` handshake.
+- A host model that answers translation requests from a page-table image
+  with 100 to 1,000 cycles of latency and out of order. It can deny, fail,
+  and send malformed, late, duplicate and unexpected completions, send
+  invalidations that pass its own earlier completions, and answer page
+  requests late, never, or with failure. Every translation it sends gets its
+  own translated page, so the address of each forwarded request names the
+  translation it used.
+- An APB driver, and the reference model package, a set of functions that
+  give the expected outcome of every request, completion, response and
+  register access from the specification.
+
+A scoreboard checks every forwarded and aborted request, translation request,
+page request, invalidation completion and fault record against the reference
+model. These invariants are checked in every test:
+
+- Every accepted request ends exactly once, on ``m_dma`` or ``m_abort``, in
+  stream order.
+- At each ``m_inv_cpl`` handshake, no later ``m_dma`` uses a translation that
+  the completed invalidations removed, every read forwarded with one has had
+  its ``s_cpl``, and no completion that they passed on the link fills the
+  cache or carries a request forwarded later.
+- Every request ends and every invalidation completes within the bounds of
+  the specification, computed from the run's own measured stalls and
+  latencies.
+
+Every test runs from a fixed seed, from a random initial state, with the
+bound checkers of ``dv/sva`` and the block's own assertions, on the simulator
+and under Verilator. The coverage run is to build every bench with line and
+branch coverage and with the covergroups of ``dv/cov/sk_atc_cover.sv``, and
+to reach 90% of the lines and branches of ``rtl/atc`` and every cover point
+below.
+
+Unit benches
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - bench
+     - what it checks
+   * - ``req``
+     - Slot taking and ``dma_room`` at the slot limit and with every slot
+       busy, a request presented without room, stream links with slot numbers
+       reused, writes passing reads and reads held behind writes, aborts and
+       forwards interleaved within a function, the entry order (fills and
+       scans, replays, re-lookups, the port), a scan at most every second
+       cycle while others wait, the two cycles after a fill, the 16-cycle
+       limit per function, the parked slot chosen a cycle ahead, the give-up
+       of translations at a flip and of old results after it, the epoch and
+       count bit of each tag and the read counters, abort and refresh masks,
+       PRI_STOPPED aborts of slots in PAGE, and resets in mid-traffic. Order
+       and endings are checked against a model of the streams, not against
+       the unit.
+   * - ``inv``
+     - ``s_inv_ready`` high in every cycle outside reset, the queue of 32 and
+       the overflow vectors of three batches, the SCAN operations of a page
+       range, of a range above 256 pages, of all PASIDs and of a function
+       sweep, the flip at cycle 2 of the last SCAN, a drain that waits on
+       each busy input, the next batch scanning during a drain and flipping
+       only after it, completions merged by function and sent in batch order
+       for each function, a reused ITag, ``ATS_EN`` cleared with its
+       ``flush_done``, ``inv_busy``, and resets in mid-batch.
+
+Top-level suite
+---------------
+
+Every test of ``top`` runs the block with the DMA model, the host model and
+the APB driver, with back-pressure on every output unless the test measures
+a figure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``smoke``
+     - Misses, fills, replays and hits of 4 KiB pages for a few functions,
+       and the fields of each forwarded request.
+   * - ``large_pages``
+     - Translations of every size from 8 KiB to 2\ :sup:`52` bytes, hits
+       under the size mask, a 4 KiB fill that replaces a covering large
+       entry, and a lookup that hits in both arrays.
+   * - ``permissions``
+     - R, W, X and P against reads, writes, execute and privileged
+       requests, U (untranslated, no-snoop clear) and N.
+   * - ``ats_disabled``
+     - Requests of a function with ``ATS_EN`` clear are forwarded untranslated
+       and never ask the host.
+   * - ``miss_join``
+     - Requests of one page join one translation request, a read joins a
+       write's request, a write opens its own beside a read's, and requests
+       that differ in PASID fields, privileged or execute do not join.
+   * - ``write_upgrade``
+     - A write to a page cached read-only asks with no-write clear, other
+       requests keep using the entry meanwhile, and the fill replaces it.
+   * - ``translation_cap``
+     - A function at ``XLATE_CAP`` parks its misses, parked requests are
+       looked up again, and the clamping of 0 and large values.
+   * - ``completion_errors``
+     - UR, CA, CT and every malformed form (size, alignment, reserved bits,
+       address above bit 51, unknown status) abort the waiting requests with
+       their codes and fill nothing.
+   * - ``completion_unexpected``
+     - Completions with an unknown tag, a known tag and another function, and
+       a second completion for a tag, each logged as CPL_UNEXPECTED.
+   * - ``translation_timeout``
+     - XLATE_TIMEOUT within its 64-cycle window, the slot held until its
+       completion, and a timeout of 0.
+   * - ``page_requests``
+     - A denied replay sends a page request, joins into one group, success
+       with a new translation, a second denial aborting with PERMISSION,
+       invalid request, response failure and PRI_STOPPED, ``PRQ_ALLOC`` of 0
+       and at its limit, and clearing PRI_STOPPED.
+   * - ``page_response_unexpected``
+     - Responses with an unknown index, another function and other PASID
+       fields are logged as PRG_UNEXPECTED.
+   * - ``page_request_timeout``
+     - PRQ_TIMEOUT, PRI_STOPPED set, and a timeout of 0.
+   * - ``invalidate``
+     - Single pages, ranges up to 256 pages and above, all PASIDs, requests
+       without a PASID, size 63, and sizes below 12, each followed by misses
+       on exactly the removed translations.
+   * - ``inv_completion``
+     - Completions merged by function within a batch, in batch order for
+       each function, and a completion presented no earlier than its drain.
+   * - ``ats_disable``
+     - ``ATS_EN`` cleared and ``FLUSH_BUSY``, a write that sets ``ATS_EN``
+       while ``FLUSH_BUSY`` is 1, and requests after the disable.
+   * - ``fault_log``
+     - The record fields of every code, merging into the newest record,
+       REPEAT at 255, no merge into a record read through ``FAULT_REC0``,
+       ``FAULT_POP`` in the cycle of a fault, overflow and ``FAULT_DROPS``.
+   * - ``registers``
+     - Reset values, read and write fields, W1C bits, PSLVERR on unmapped
+       and misaligned offsets, and the clamping of the limits.
+   * - ``irq``
+     - ``irq`` as a level for each cause and enable, within two cycles of a
+       change.
+   * - ``reset_mid_traffic``
+     - Reset with requests, translation requests, page requests and
+       invalidations in flight, and the block serving again after it.
+   * - ``random``
+     - Mixed traffic from 64 functions with hits, misses, denials, page
+       requests, invalidations and every host error, on seeds 1 to 6.
+
+System suite
+------------
+
+The tests of ``sys`` use the same models and aim at races, hostile functions
+and hosts, resets and the target figures. A race that depends on internal
+timing sweeps the second operation over every cycle offset of a window around
+the first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``inv_passes_cpl``
+     - An invalidation that passes the completion of a translation request
+       for the same page. The slot is stale, the completion fills nothing and
+       its requests ask again.
+   * - ``inv_fill_replay``
+     - An invalidation between a fill and its replays, swept over the
+       replays. No replay carries the old translation after the completion.
+   * - ``last_scan_lookup``, ``last_scan_replay``
+     - A lookup, and the last replay of a slot, one cycle behind the last
+       scan of a batch for its page. The completion waits for the request
+       (review A1).
+   * - ``scan_behind_fill``, ``fill_behind_fill``
+     - A scan one cycle behind a fill of the same page, and two fills of one
+       page back to back. The page is not cached after the completion and
+       never cached twice (review A2).
+   * - ``cpl_after_timeout``, ``cpl_timeout_status``
+     - A completion that arrives after its slot's timeout, also after the
+       generation has wrapped with other functions using the slot, and the
+       transaction layer's completion-timeout status. Nothing is filled
+       (review A5).
+   * - ``cpl_unknown_malformed``
+     - Completions with an unknown tag and malformed ones among normal
+       traffic.
+   * - ``write_upgrade_race``, ``write_after_read_miss``
+     - A write to a page cached read-only while reads hit it, and a write
+       that misses while a read's translation request for the page is open.
+   * - ``prg_after_timeout``, ``prg_unknown``, ``prg_failure_waiting``
+     - A page response after its group's timeout, one for an unknown group,
+       and response failure with several requests waiting (review A5).
+   * - ``copy_on_write_drain``
+     - A function's write waits on a page request that the host answers only
+       after the invalidation completion it is waiting for, with the
+       function's later requests waiting behind it. The completion is sent
+       and the write then completes (review A4).
+   * - ``silent_pri_inv_storm``
+     - A function whose page requests are never answered during a storm of
+       invalidations. Every completion is sent within its bound (review A4).
+   * - ``overflow_read_drain``
+     - More invalidations than the queue holds while a drain waits for a read
+       completion that is released only after ``s_inv`` has taken them all
+       (review A3).
+   * - ``inv_read_outstanding``
+     - A read forwarded with a translation whose ``s_cpl`` is outstanding
+       when an invalidation of its page arrives. The completion waits for the
+       ``s_cpl``.
+   * - ``itag_reuse``
+     - A function that reuses an ITag before its completion, within one
+       batch and across two.
+   * - ``ats_disable_in_flight``
+     - ``ATS_EN`` cleared with the function's requests in the pipeline,
+       waiting on translation slots and on page request groups.
+   * - ``reset_alone``, ``reset_mid_traffic_first_cycle``
+     - Reset alone and in mid-traffic, then a request, an invalidation, a
+       completion, a response and an APB access in the first cycle after
+       reset.
+   * - ``hit_throughput_64``, ``hit_latency``, ``miss_throughput_64``,
+       ``inv_latency``
+     - The throughput and latency figures of record.
+   * - ``isolation_denied``, ``isolation_silent_pri``,
+       ``isolation_distinct_miss``
+     - Others' hit throughput lost to a function whose every request is
+       denied with PRI disabled, whose page requests are never answered, and
+       whose every request misses a distinct page (figures, review A6).
+   * - ``isolation_inv_stream``
+     - Others' hit throughput lost to single-page invalidations every 32
+       cycles (figure).
+   * - ``random``
+     - Mixed traffic with a hostile host and hostile functions, invalidation
+       storms and resets, on seeds 1 to 6.
+
+The two protocol models, of the messages and of the pipeline, have not
+reported counterexamples for this plan yet. Each counterexample they report
+becomes a directed test of ``sys`` with the model's sequence of messages and
+cycles.
+
+Target figures
+--------------
+
+Each figure is measured by the named test and printed as a ``FIGURE`` line,
+and the test fails when the figure misses its target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - target
+     - test
+     - measurement
+   * - forwarded requests per cycle, all hits, 64 functions, ``m_dma``
+       always ready
+     - 0.95
+     - ``hit_throughput_64``
+     - ``m_dma`` handshakes over 20,000 cycles after every page has been
+       filled, once with 4 KiB pages and once with large pages, the DMA
+       model presenting a request whenever ``dma_room`` allows
+   * - hit latency
+     - 5 cycles
+     - ``hit_latency``
+     - the largest number of cycles from the ``s_dma`` handshake to
+       ``m_dma_valid`` over hits with no earlier request of their function
+       waiting
+   * - translation completions per cycle
+     - 0.05
+     - ``miss_throughput_64``
+     - ``s_ats_cpl`` handshakes per cycle in steady state, every request a
+       miss to a distinct page, 64 functions, a fixed 500-cycle round trip
+   * - single-page invalidation latency
+     - 16 cycles
+     - ``inv_latency``
+     - the largest number of cycles from the ``s_inv`` handshake to
+       ``m_inv_cpl_valid`` over 100 single-page invalidations with nothing
+       to drain
+   * - others' hit throughput lost to a hostile function
+     - 10%
+     - ``isolation_denied``, ``isolation_silent_pri``,
+       ``isolation_distinct_miss``
+     - 64 functions take turns at the port round robin, the fault log is
+       full, the round trip is 100 cycles; the other functions' ``m_dma``
+       handshakes are compared with those of the same run with the hostile
+       function's turns left idle
+   * - others' hit throughput lost to invalidations
+     - 10%
+     - ``isolation_inv_stream``
+     - the same comparison, with single-page invalidations one every 32
+       cycles against none
+   * - clock
+     - 400 MHz, routed
+     - ``make synth``, ``make pnr``
+     - worst setup and hold slack at the slow and fast corners
+
+Proofs
+------
+
+``make formal`` is to prove these properties with SymbiYosys by k-induction
+at reduced sizes, and to run each again as concurrent SVA in a simulation with
+random stimulus. None of them is written yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - what it proves
+   * - ``sk_atc_req``
+     - Stream order: a slot never leaves while a slot of its function that
+       it must follow is still held. Exactly-once endings: a slot is never
+       taken while held, is freed only by one handshake on ``m_dma`` or
+       ``m_abort``, and is in exactly one state. At 4 slots and 2 functions.
+   * - ``sk_atc_trq``
+     - Translation-slot ownership and matching: a slot is never taken while
+       open, a request slot waits on at most one translation slot, a
+       completion matches at most one slot and only with its generation and
+       function, a slot in TIMED or stale never fills, and every matching
+       completion ends its slot's wait. At 4 translation slots and 4 request
+       slots.
+   * - ``sk_atc_inv``
+     - The drain: the epoch flips only at cycle 2 of a batch's last SCAN and
+       never while a drain waits, a completion is presented only after the
+       busy inputs of the old epoch have been clear, and every ITag taken is
+       completed exactly once, in batch order for its function. At a queue of
+       4 entries and 4 functions.
+
+Cover points
+------------
+
+Each cover point is a covergroup bound into the unit named in its
+description. A cover point is hit when every one of its bins is hit in at
+least one test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - hit when
+   * - ``cp_order``
+     - A write leaves before an earlier read of its function, a read waits
+       behind an earlier write, and an abort leaves between two forwards of
+       one stream (``sk_atc_req``).
+   * - ``cp_room``
+     - A function reaches its slot limit, every slot is busy, and a request
+       is presented without room (``sk_atc_req``).
+   * - ``cp_arbiter``
+     - A scan is held back by the every-second-cycle rule, a fill is followed
+       by a lookup in the next cycle and by an empty cycle, and a function's
+       operation is held by the 16-cycle limit (``sk_atc_req``).
+   * - ``cp_flip_giveup``
+     - A slot gives up its translation at a flip, a result of the old epoch
+       is given up after it, and a slot that gave one up is looked up again
+       at the head of its streams (``sk_atc_req``).
+   * - ``cp_drain_wait``
+     - A drain waits for a slot at the head, for an operation in cycles 2 or
+       3, and for a read's ``s_cpl`` (``sk_atc_inv``).
+   * - ``cp_join``
+     - A miss joins a slot in WAIT and in DONE, a read joins a write's slot, a
+       write opens its own beside a read's, and a miss parks at the cap
+       (``sk_atc_trq``).
+   * - ``cp_stale``
+     - A slot is marked stale in ASK, WAIT and DONE, a fill finds it stale in
+       cycle 1 and in cycle 3, a replay returns to the waiting mask, and a
+       stale slot asks again (``sk_atc_trq``).
+   * - ``cp_completion``
+     - A completion of each status, each malformed form, one in TIMED, and
+       one that matches nothing (``sk_atc_trq``).
+   * - ``cp_fill_place``
+     - A 4 KiB fill takes the way of its page, an invalid way and the pointer
+       way, a large fill takes a covering, an invalid and the pointer entry,
+       and a fill clears a covering entry of the other array
+       (``sk_atc_cache``).
+   * - ``cp_permission``
+     - A hit is refused for R, W, X and P each, and U sends a request
+       untranslated (``sk_atc_cache``).
+   * - ``cp_inv_batch``
+     - A batch has page SCANs, a sweep, a function sweep from overflow and
+       one from an ATS disable, and the next batch scans during a drain
+       (``sk_atc_inv``).
+   * - ``cp_inv_overflow``
+     - An invalidation finds the queue full, a function's overflow vector
+       gets a second ITag, and a completion merges queued and overflow ITags
+       (``sk_atc_inv``).
+   * - ``cp_page_group``
+     - An offer joins a group, takes a group, is refused, and each response
+       code and a timeout end a group with requests waiting
+       (``sk_atc_prq``).
+   * - ``cp_fault_log``
+     - A fault merges, is refused at REPEAT 255 and by a read record, is
+       dropped by a full queue, and a message fault is dropped by a full
+       holding register (``sk_atc_csr``).
