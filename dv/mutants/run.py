@@ -100,8 +100,7 @@ def main():
     blocks = [a.split("=", 1)[1] for a in args if a.startswith("block=")] or list(BLOCKS)
     units = [a for a in args if not a.isdigit() and "=" not in a]
     for block in [b for b in blocks if not has_rtl(b)]:
-        if not units and not only:
-            print(f"{block}: no RTL yet, no mutants to run")
+        print(f"{block}: no RTL yet, no mutants to run")
         blocks.remove(block)
     if not blocks:
         return 0
