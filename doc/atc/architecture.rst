@@ -436,7 +436,8 @@ the request is a write, or if the function holds fewer open groups than its
 ``PRQ_ALLOC`` and a group is free. An offer that is not taken is withdrawn,
 and the next cycle offers another slot, so a function without room blocks no
 other function. While a function's ``PRI_STOPPED`` is set, ``sk_atc_req``
-aborts its slots in PAGE with PRI_STOPPED instead of offering them.
+aborts its slots in PAGE with PRI_STOPPED instead of offering them, and once
+its PRI is disabled it aborts them with PERMISSION.
 
 .. list-table:: Page request group states
    :header-rows: 1
@@ -482,16 +483,16 @@ function's ``ATS_EN`` sets the function in the same overflow mask with no
 ITag, so its entries are swept with no completion, and its ``FLUSH_BUSY``
 stays set until that sweep has passed every set.
 
-A batch takes every queued request and the overflow of the batch. The range of
-a request is the aligned block of its size, 12 for any smaller size and every
-address for size 63. A request of at most 256 pages that names one PASID
-becomes one SCAN per page, each at the set of that page. A larger one, or one
-for all PASIDs, becomes a sweep of 256 SCAN operations, one per set. The
-overflow functions become one sweep that compares each entry's function with
-the 64-bit mask. Each SCAN also compares all 32 large-page entries and every
-open translation slot. An entry is cleared when its range overlaps the
-request's and its PASID fields match as the specification's table of the PASID
-match gives.
+A batch takes every queued request and the overflow of the batch, once the
+batch before it has flipped. The range of a request is the aligned block of
+its size, 12 for any smaller size and every address for size 63. A request of
+at most 256 pages that names one PASID becomes one SCAN per page, each at the
+set of that page. A larger one, or one for all PASIDs, becomes a sweep of 256
+SCAN operations, one per set. The overflow functions become one sweep that
+compares each entry's function with the 64-bit mask. Each SCAN also compares
+all 32 large-page entries and every open translation slot. An entry is cleared
+when its range overlaps the request's and its PASID fields match as the
+specification's table of the PASID match gives.
 
 The epoch is one bit in ``sk_atc_inv``. An operation samples it in cycle 1,
 the cycle in which it reads the cache state and its translation slot's stale
