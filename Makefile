@@ -112,7 +112,7 @@ unit_layout = $(call pnr_unit,$(1),$(BUILD)/pnr/$(1),$(RTL_F_$(call unit_block,$
 pnr: UNITS ?= $(foreach block,$(BLOCK),$(PNR_UNITS_$(block)))
 pnr:
 	@mkdir -p $(BUILD)/pnr
-	$(call not_built,nothing to lay out)
+	$(if $(filter command line,$(origin UNITS)),,$(call not_built,nothing to lay out))
 	$(foreach unit,$(UNITS),$(call unit_layout,$(unit));)
 	$(if $(filter iommu,$(BLOCK)),$(call pnr_gate,$(BUILD)/pnr/$(TOP_iommu)))
 	$(if $(strip $(UNITS)),python3 syn/pnr_report.py --build $(BUILD)/pnr \
