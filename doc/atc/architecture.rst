@@ -157,7 +157,7 @@ The operations are:
        slot's stale bit and takes the epoch in cycle 1, and is checked in
        cycle 3 against the translation that the slot holds. Never reads the
        RAMs and never misses. A stale replay returns its request to the
-       slot's waiting mask in cycle 2.
+       slot's waiting mask at the end of cycle 1.
    * - FILL
      - ``sk_atc_trq``
      - Reads the set of its slot's page, the large-page entries and the
@@ -180,10 +180,11 @@ The arbiter decides in cycle *t* which operation owns cycle 0 at *t* + 1, and
 registers the decision, so every request it chooses from is a register and
 cycle 0 holds no wide choice. The order is:
 
-1. FILL and SCAN, round robin between the two
-2. REPLAY
-3. LOOKUP of a parked slot (re-lookup)
-4. the port
+1. FILL
+2. SCAN
+3. REPLAY
+4. LOOKUP of a parked slot (re-lookup)
+5. the port
 
 ``s_dma_ready`` is the registered decision that cycle *t* + 1 belongs to the
 port and that a slot is free, and it depends on no input of the same cycle.
@@ -201,7 +202,8 @@ The arbiter applies these rules on top of the order:
 - A FILL that enters at *t* reads its set at *t* + 1 and writes it at
   *t* + 3. No FILL or SCAN enters at *t* + 1, because it would read the set
   before the write lands, and nothing enters at *t* + 2, because its cycle-1
-  read would meet the write on the RAM port. A LOOKUP or REPLAY may enter at
+  read would meet the write on the RAM port. The hole is kept even when the
+  fill finds its slot stale in cycle 1. A LOOKUP or REPLAY may enter at
   *t* + 1. The rule applies to large-page fills as well, whose entry write
   also lands at the end of cycle 3.
 - A function's own FILL, REPLAY and re-lookup operations enter at most once
@@ -398,8 +400,10 @@ malformed, aborts every waiting request with XLATE_UR, XLATE_CA, XLATE_CT or
 XLATE_MALFORMED and frees the slot. A success on a slot that is not stale goes
 to DONE and asks the arbiter for a FILL and then one REPLAY for each waiting
 request, the lowest request slot first. A request that joins in DONE is
-replayed as well. The slot stays in DONE, and open to stale marking, until its
-last REPLAY has passed cycle 1, and is then freed.
+replayed as well. The slot stays in DONE, and open to stale marking, until no
+request waits on it, its FILL has passed cycle 3 and no REPLAY of it is
+between cycle 0 and cycle 1, and is then freed. A miss that joins in the
+cycle in which the slot would be freed keeps it open.
 
 The timeout runs in WAIT and counts ticks of 64 cycles, so it fires between
 ``XLATE_TIMEOUT`` and ``XLATE_TIMEOUT`` + 64 cycles after the ``m_ats_req``
@@ -410,11 +414,13 @@ A scan marks stale, at the end of its cycle 2, every slot in ASK, WAIT or
 DONE that the invalidation matches by function, PASID fields and page. A
 stale slot fills nothing: a FILL that reads the stale bit set in cycle 1 or in
 cycle 3 writes nothing. A REPLAY that reads it set in cycle 1 ends as RETRY,
-and its request goes back into the waiting mask in cycle 2. A stale slot in
-WAIT drops its completion when it arrives. Once its completion has arrived
-and none of its REPLAY operations is between its grant and cycle 2, a stale
-slot with requests still waiting is taken again at once for them, with a new
-generation and its stale bit clear, and asks again. With no request waiting
+and its request goes back into the waiting mask at the end of cycle 1. A
+stale slot drops its completion when it arrives, whatever its status. Once
+its completion has arrived, no FILL of it is between cycle 0 and cycle 3 and
+no REPLAY of it is between cycle 0 and cycle 1, a stale slot with requests
+still waiting is taken again at once for them, with a new generation and its
+stale bit clear, and asks again. Asking earlier would clear the stale bit
+that a FILL in flight checks in cycle 3. With no request waiting
 it is freed. A replay therefore never carries a translation that an
 invalidation ahead of it removed, and a completion that the invalidation
 passed on the link is never used.
@@ -504,8 +510,11 @@ after it and carries the new one.
 
 From the flip on, every slot holding a translation of the old epoch that is
 not at the head of its streams gives up the translation and goes to PARKED, to
-be looked up again when it reaches the head. A result of the old epoch that
-reaches such a slot after the flip is given up the same way. Because the next
+be looked up again when it reaches the head. A LOOKUP hit or REPLAY that took
+the old epoch and is in cycle 2 or 3 at the flip gives up the same way when
+its result reaches a slot that is not free to leave. Giving up only at the
+flip deadlocks when such a hit waits behind a request that the host answers
+only after the completion. Because the next
 flip waits for the drain, a slot whose epoch differs from the current one is
 always of the draining epoch, and the rule needs no other state. The drain
 then waits only for:
@@ -520,8 +529,9 @@ and a counter of outstanding translated reads for each epoch value. When the
 drain ends, ``sk_atc_inv`` sends one completion for each function of the
 batch, one a cycle, with the ITags of all that function's requests in the
 batch, including its overflow vector, so a function that reused an ITag gets
-the bit once. The next batch may scan while a drain waits but does not flip
-until the drain has ended, so one epoch bit is enough.
+the bit once. The next batch may scan while a drain waits but flips only in
+the cycle after the draining batch's last completion has been sent, so one
+epoch bit is enough.
 
 Queue entries stay in the queue until their batch's completions have been
 sent, and each completion ORs the ITags of the batch's entries of its function
@@ -797,3 +807,20 @@ matched to the wrong request. ``model/atc_pipeline.m`` models the lookup
 pipeline cycle by cycle with its fills, replays, stale marks, scans and the
 epoch drain, with only the stalls and holes stated above. It checks the
 completion invariant of the specification and that the block cannot deadlock.
+
+Writing the pipeline model settled these rules, which are stated above and
+which the RTL follows:
+
+- A hit or replay of the old epoch gives up its translation in cycle 3 when
+  its slot is not free to leave, as at the flip.
+- A request that gave up its translation is looked up again only once it is
+  free to leave.
+- Nothing enters two cycles after a fill, a stale fill included, and a fill
+  goes ahead of a scan.
+- A translation slot is freed only when no request waits on it, its fill has
+  passed cycle 3 and no replay of it is between cycle 0 and cycle 1, and a
+  stale slot asks again only under the same condition.
+- A completion that reaches a stale slot is dropped whatever its status.
+- Queue entries are held until their batch's completion, and a batch that has
+  scanned while the previous one drains flips in the cycle after that
+  batch's last completion.
