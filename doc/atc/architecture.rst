@@ -317,8 +317,8 @@ wait bit set is at the head of its streams.
 A slot with a result at the head of its streams competes for ``m_dma`` or
 ``m_abort``. Each port takes one slot a cycle, round robin over the slot
 numbers, and the result of cycle 3 may go straight to the output register when
-its slot is at the head. A slot leaves at its handshake, and only then may a slot linked to
-it compete, so the two ports together keep stream order.
+its slot is at the head. A slot leaves at its handshake, and only then may a
+slot linked to it compete, so the two ports together keep stream order.
 
 .. list-table:: Slot states
    :header-rows: 1

@@ -188,12 +188,15 @@ the first.
        replays. No replay carries the old translation after the completion.
    * - ``last_scan_lookup``, ``last_scan_replay``
      - A lookup, and the last replay of a slot, one cycle behind the last
-       scan of a batch for its page. The completion waits for the request
-       (review A1).
+       scan of a batch for its page. The request takes the old epoch, and
+       ``m_inv_cpl_valid`` stays low until its ``m_dma`` handshake and, for
+       a read, its ``s_cpl`` (review A1).
    * - ``scan_behind_fill``, ``fill_behind_fill``
-     - A scan one cycle behind a fill of the same page, and two fills of one
-       page back to back. The page is not cached after the completion and
-       never cached twice (review A2).
+     - A scan one cycle behind a fill of the same page, and a read and a
+       write of one page missing into two slots whose completions arrive
+       together, so that the fills enter at *t* and *t* + 3. The page is not
+       cached after the completion, is never cached twice, and ends with the
+       later translation (review A2).
    * - ``cpl_after_timeout``, ``cpl_timeout_status``
      - A completion that arrives after its slot's timeout, also after the
        generation has wrapped with other functions using the slot, and the
@@ -204,7 +207,8 @@ the first.
        traffic.
    * - ``write_upgrade_race``, ``write_after_read_miss``
      - A write to a page cached read-only while reads hit it, and a write
-       that misses while a read's translation request for the page is open.
+       that misses two cycles after a read of the page, which takes its own
+       slot with no-write clear.
    * - ``prg_after_timeout``, ``prg_unknown``, ``prg_failure_waiting``
      - A page response after its group's timeout, one for an unknown group,
        and response failure with several requests waiting (review A5).
@@ -217,9 +221,11 @@ the first.
      - A function whose page requests are never answered during a storm of
        invalidations. Every completion is sent within its bound (review A4).
    * - ``overflow_read_drain``
-     - More invalidations than the queue holds while a drain waits for a read
-       completion that is released only after ``s_inv`` has taken them all
-       (review A3).
+     - 32 invalidations of one function in a batch whose drain waits for a
+       read completion, then more, with the read's ``s_cpl`` released only
+       after ``s_inv`` has taken them all. The extra ones go to the overflow
+       vector, the next batch sweeps the function, and the completions carry
+       the 32 ITags and then the rest (review A3).
    * - ``inv_read_outstanding``
      - A read forwarded with a translation whose ``s_cpl`` is outstanding
        when an invalidation of its page arrives. The completion waits for the
@@ -249,10 +255,73 @@ the first.
      - Mixed traffic with a hostile host and hostile functions, invalidation
        storms and resets, on seeds 1 to 6.
 
-The two protocol models, of the messages and of the pipeline, have not
-reported counterexamples for this plan yet. Each counterexample they report
-becomes a directed test of ``sys`` with the model's sequence of messages and
-cycles.
+Model tests
+-----------
+
+The pipeline model's counterexample and the rules its writing settled become
+directed tests of ``sys``, each with the model's sequence of grants and
+messages. Cycle *t* is the grant of the first operation named. Expected grants
+are checked through a probe of the entry arbiter, and each test also checks
+the completion invariant and that the completion is sent while the host holds
+back every translation completion and page response of the batch's function,
+unless the row says otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``flip_giveup_in_flight``
+     - The counterexample. Page A is cached and read R0 of page B misses,
+       with the host answering nothing until it sees the completion. The
+       only scan of an invalidation of A is granted at *t*, and read R1 of A
+       at *t* + 1 hits the old entry and reaches its slot behind R0 in cycle
+       3, after the flip. R1 gives up there, the completion is sent with
+       R0's translation request still open, and R1 is forwarded after R0 with
+       a new translation.
+   * - ``lookup_at_flip_cycle``
+     - As ``last_scan_lookup`` with R granted two cycles after the scan. R
+       misses, asks for A, and the completion does not wait for it.
+   * - ``giveup_relookup_at_head``
+     - Read R1 of A hits behind write W0 of B, whose completion the host
+       holds, and an invalidation of A follows. R1 gives up at the flip and
+       is not looked up again while W0 waits. After W0's completion R1 misses
+       A and asks again.
+   * - ``fill_hole``
+     - A completion of A with two waiting requests and a request on
+       ``s_dma``. Grants are the fill at *t*, a replay at *t* + 1, nothing at
+       *t* + 2, the second replay at *t* + 3 and the new request at *t* + 4,
+       and again with the fill made stale so that it writes nothing.
+   * - ``fill_before_scan``
+     - A fill and a scan ready in the same cycle. The fill enters at *t*
+       and the scan at *t* + 3.
+   * - ``scan_spacing``
+     - A batch of two single-page invalidations with a stream of requests on
+       ``s_dma`` gives scans at *t* and *t* + 2 and requests between them,
+       and without requests scans at *t* and *t* + 1.
+   * - ``slot_close_join``
+     - A slot with one waiting request, its fill at *t* and replay at
+       *t* + 1, is free after *t* + 3 and not before, and a miss of A whose
+       cycle 3 is *t* + 3 joins it without a second translation request.
+   * - ``stale_fill_reask``
+     - The last scan of an invalidation of A at *t* - 1 and the fill of A at
+       *t*. The replay finds the slot stale, the fill writes nothing, and the
+       new translation request goes out after *t* + 3.
+   * - ``stale_completer_abort``
+     - A is invalidated while its translation request is open, and the
+       completion carries completer abort. Nothing is aborted, A is asked
+       for again, and the request is forwarded with the second answer.
+   * - ``flip_after_drain``
+     - Batch 1 drains on a read's ``s_cpl`` while batch 2 scans, and read Q
+       of a cached page waits behind write W whose translation the host
+       holds. After the ``s_cpl``, completion 1, the flip, Q's give-up and
+       completion 2 follow without W's completion.
+
+The tests ``last_scan_lookup``, ``fill_behind_fill``,
+``write_after_read_miss`` and ``overflow_read_drain`` of the system suite
+follow the pipeline model's sequences as well. The message protocol model has
+reported no counterexample or decision yet, and each one it reports becomes a
+directed test of ``sys`` in the same way.
 
 Target figures
 --------------
