@@ -351,15 +351,14 @@ Translations
 ------------
 
 A LOOKUP that misses, or hits an entry that does not allow its access, needs a
-translation slot. Its key (function, PASID fields, privileged, execute and
-page) is compared in cycle 2 with every open slot, through a bypass from an
-allocation one cycle ahead, so that two misses of one page one cycle apart
-share a slot. A read asks with no-write set and a write with it clear. A read
-may join a slot of either setting, and a write only a slot with no-write
-clear, so a write always gets the W it needs. Stale slots, slots in TIMED and
-closed slots take no joins. In cycle 3 the miss joins a matching open slot, or
-takes the lowest free slot if its function holds fewer open slots than
-``XLATE_CAP`` (8 at reset), or parks.
+translation slot. Its key (function, PASID fields, privileged, execute, page
+and no-write) is compared in cycle 2 with every open slot, through a bypass
+from an allocation one cycle ahead, so that two misses of one page one cycle
+apart share a slot. A read asks with no-write set and a write with it clear,
+so a write never joins a read's request and a read never joins a write's.
+Stale slots, slots in TIMED and closed slots take no joins. In cycle 3 the
+miss joins a matching open slot, or takes the lowest free slot if its function
+holds fewer open slots than ``XLATE_CAP`` (8 at reset), or parks.
 
 .. list-table:: Translation slot states
    :header-rows: 1
@@ -457,13 +456,14 @@ its PRI is disabled it aborts them with PERMISSION.
    * - WAIT
      - sent, waits for its response or its timeout
 
-A group sends one page request with the last bit set. Its index is a 4-bit
-generation above the 5-bit group number, and the generation advances each
-time the group is taken. A response matches the group named by its index
-when the group is in WAIT and its generation and function equal the
-response's. A response that matches nothing, or whose PASID fields differ
-from the group's, is dropped and reported as PRG_UNEXPECTED. A matching
-response frees the group and ends its waiting requests:
+A group sends one page request with the last bit set, asking for read, and for
+write as well when it was opened by a write. Its index is a 4-bit generation
+above the 5-bit group number, and the generation advances each time the group
+is taken. A response matches the group named by its index when the group is in
+WAIT and its generation and function equal the response's. A response that
+matches nothing, or whose PASID fields differ from the group's, is dropped and
+reported as PRG_UNEXPECTED. A matching response frees the group and ends its
+waiting requests:
 
 - Success sends them back to PARKED with the refresh flag, so that each
   re-lookup asks the host for a new translation, and closes to joins every
@@ -803,7 +803,10 @@ requests collide, and ``make model BLOCK=atc`` runs them.
 completions, invalidations that pass completions, page requests and responses,
 timeouts and generations. It checks that no invalidated translation is used
 after the invalidation's completion and that no completion or response is
-matched to the wrong request. ``model/atc_pipeline.m`` models the lookup
+matched to the wrong request, with one function issuing requests and a second
+named only by misrouted completions, two request slots, two translation
+slots, one page request group, two ITags, a link that holds two messages and
+two page-table changes. ``model/atc_pipeline.m`` models the lookup
 pipeline cycle by cycle with its fills, replays, stale marks, scans and the
 epoch drain, with only the stalls and holes stated above. It checks the
 completion invariant of the specification and that the block cannot deadlock.

@@ -110,9 +110,9 @@ a figure.
      - Requests of a function with ``ATS_EN`` clear are forwarded untranslated
        and never ask the host.
    * - ``miss_join``
-     - Requests of one page join one translation request, a read joins a
-       write's request, a write opens its own beside a read's, and requests
-       that differ in PASID fields, privileged or execute do not join.
+     - Requests of one page join one translation request, a read and a
+       write of one page open a slot each, and requests that differ in PASID
+       fields, privileged or execute do not join.
    * - ``write_upgrade``
      - A write to a page cached read-only asks with no-write clear, other
        requests keep using the entry meanwhile, and the fill replaces it.
@@ -180,12 +180,17 @@ the first.
    * - test
      - what it checks
    * - ``inv_passes_cpl``
-     - An invalidation that passes the completion of a translation request
-       for the same page. The slot is stale, the completion fills nothing and
-       its requests ask again.
+     - The host answers a translation request for page P, then changes P and
+       sends an invalidation that passes the completion on the link. The
+       slot is stale, the completion is dropped, a new translation request
+       with a new tag follows it, and the invalidation completion waits for
+       neither.
    * - ``inv_fill_replay``
-     - An invalidation between a fill and its replays, swept over the
-       replays. No replay carries the old translation after the completion.
+     - Two requests wait on one slot, the completion fills, the first replay
+       is forwarded, and an invalidation of P arrives, swept over the
+       replays. The second request asks again, no replay carries the old
+       translation after the completion, and the completion waits only for
+       the first request to leave and, for a read, its ``s_cpl``.
    * - ``last_scan_lookup``, ``last_scan_replay``
      - A lookup, and the last replay of a slot, one cycle behind the last
        scan of a batch for its page. The request takes the old epoch, and
@@ -198,10 +203,11 @@ the first.
        cached after the completion, is never cached twice, and ends with the
        later translation (review A2).
    * - ``cpl_after_timeout``, ``cpl_timeout_status``
-     - A completion that arrives after its slot's timeout, also after the
-       generation has wrapped with other functions using the slot, and the
-       transaction layer's completion-timeout status. Nothing is filled
-       (review A5).
+     - A slot times out, its requests abort with XLATE_TIMEOUT, and a new
+       miss of the same page takes another slot. The late completion frees
+       the old slot and fills nothing, also after the generation has wrapped
+       with other functions using the slot, and the same holds for the
+       transaction layer's completion-timeout status (review A5).
    * - ``cpl_unknown_malformed``
      - Completions with an unknown tag and malformed ones among normal
        traffic.
@@ -258,9 +264,9 @@ the first.
 Model tests
 -----------
 
-The pipeline model's counterexample and the rules its writing settled become
-directed tests of ``sys``, each with the model's sequence of grants and
-messages. Cycle *t* is the grant of the first operation named. Expected grants
+The pipeline model's counterexample, the rules its writing settled and the
+sequences of the message protocol model become directed tests of ``sys``,
+each with the model's sequence of grants and messages. Cycle *t* is the grant of the first operation named. Expected grants
 are checked through a probe of the entry arbiter, and each test also checks
 the completion invariant and that the completion is sent while the host holds
 back every translation completion and page response of the batch's function,
@@ -311,6 +317,15 @@ unless the row says otherwise.
      - A is invalidated while its translation request is open, and the
        completion carries completer abort. Nothing is aborted, A is asked
        for again, and the request is forwarded with the second answer.
+   * - ``cpl_misrouted``
+     - A slot waits for function 0 and a completion with its tag arrives for
+       function 1, and later a second completion arrives for a slot that has
+       filled. Each is dropped and logged as CPL_UNEXPECTED, and the slot
+       still waits for its own.
+   * - ``prg_other_pasid``
+     - A response names an open group with other PASID fields. It is dropped
+       and logged as PRG_UNEXPECTED, and the group stays open for its own
+       response.
    * - ``flip_after_drain``
      - Batch 1 drains on a read's ``s_cpl`` while batch 2 scans, and read Q
        of a cached page waits behind write W whose translation the host
@@ -319,9 +334,10 @@ unless the row says otherwise.
 
 The tests ``last_scan_lookup``, ``fill_behind_fill``,
 ``write_after_read_miss`` and ``overflow_read_drain`` of the system suite
-follow the pipeline model's sequences as well. The message protocol model has
-reported no counterexample or decision yet, and each one it reports becomes a
-directed test of ``sys`` in the same way.
+follow the pipeline model's sequences as well, and ``inv_passes_cpl``,
+``inv_fill_replay``, ``cpl_after_timeout``, ``cpl_timeout_status`` and
+``prg_after_timeout`` those of the message protocol model. The message
+protocol model found no counterexample in the plan.
 
 Target figures
 --------------
@@ -440,9 +456,9 @@ least one test.
      - A drain waits for a slot at the head, for an operation in cycles 2 or
        3, and for a read's ``s_cpl`` (``sk_atc_inv``).
    * - ``cp_join``
-     - A miss joins a slot in WAIT and in DONE, a read joins a write's slot, a
-       write opens its own beside a read's, and a miss parks at the cap
-       (``sk_atc_trq``).
+     - A miss joins a slot in WAIT and in DONE, a read and a write of one
+       page open a slot each, a miss passes over a stale and a closed slot,
+       and a miss parks at the cap (``sk_atc_trq``).
    * - ``cp_stale``
      - A slot is marked stale in ASK, WAIT and DONE, a fill finds it stale in
        cycle 1 and in cycle 3, a replay returns to the waiting mask, and a
