@@ -265,12 +265,12 @@ Model tests
 -----------
 
 The pipeline model's counterexample, the rules its writing settled and the
-sequences of the message protocol model become directed tests of ``sys``,
-each with the model's sequence of grants and messages. Cycle *t* is the grant of the first operation named. Expected grants
-are checked through a probe of the entry arbiter, and each test also checks
-the completion invariant and that the completion is sent while the host holds
-back every translation completion and page response of the batch's function,
-unless the row says otherwise.
+sequences of the message protocol model become directed tests of ``sys``, each
+with the model's sequence of grants and messages. Cycle *t* is the grant of
+the first operation named. Expected grants are checked through a probe of the
+entry arbiter, and each test also checks the completion invariant and that the
+completion is sent while the host holds back every translation completion and
+page response of the batch's function, unless the row says otherwise.
 
 .. list-table::
    :header-rows: 1
