@@ -482,12 +482,13 @@ Invalidation, epochs and drain
 ------------------------------
 
 ``s_inv_ready`` is high outside reset, and ``s_inv`` never waits on a drain. A
-request goes into the 32-entry queue. When the queue is full, its ITag is set
-in the function's overflow vector of the next batch instead, and that batch
-sweeps every entry and translation slot of the function. Clearing a
-function's ``ATS_EN`` sets the function in the same overflow mask with no
-ITag, so its entries are swept with no completion, and its ``FLUSH_BUSY``
-stays set until that sweep has passed every set.
+request takes one of the 32 places of the queue. When every place is taken, by
+queued, applied or draining requests, its ITag is set in the function's
+overflow vector of the next batch instead, and that batch sweeps every entry
+and translation slot of the function. Clearing a function's ``ATS_EN`` sets
+the function in the same overflow mask with no ITag, so its entries are swept
+with no completion, and its ``FLUSH_BUSY`` stays set until that sweep has
+passed every set.
 
 A batch takes every queued request and the overflow of the batch, once the
 batch before it has flipped. The range of a request is the aligned block of
@@ -502,22 +503,21 @@ specification's table of the PASID match gives.
 
 The epoch is one bit in ``sk_atc_inv``. An operation samples it in cycle 1,
 the cycle in which it reads the cache state and its translation slot's stale
-bit, and a request keeps the epoch of the translation it holds. The epoch
-flips at the end of cycle 2 of the batch's last SCAN, together with that
-SCAN's clears, so an operation one cycle behind reads the state before the
-clear and carries the old epoch, and one two cycles behind reads the state
-after it and carries the new one.
+bit, and a request keeps the epoch of the translation it holds. When no
+earlier batch is draining, the epoch flips at the end of cycle 2 of the
+batch's last SCAN, together with that SCAN's clears, so an operation one cycle
+behind reads the state before the clear and carries the old epoch, and one two
+cycles behind reads the state after it and carries the new one.
 
 From the flip on, every slot holding a translation of the old epoch that is
 not at the head of its streams gives up the translation and goes to PARKED, to
-be looked up again when it reaches the head. A LOOKUP hit or REPLAY that took
-the old epoch and is in cycle 2 or 3 at the flip gives up the same way when
-its result reaches a slot that is not free to leave. Giving up only at the
-flip deadlocks when such a hit waits behind a request that the host answers
-only after the completion. Because the next
-flip waits for the drain, a slot whose epoch differs from the current one is
-always of the draining epoch, and the rule needs no other state. The drain
-then waits only for:
+be looked up again when it reaches the head. A LOOKUP hit or REPLAY of the old
+epoch whose result reaches its slot after the flip gives up the same way when
+the slot is not free to leave. Giving up only at the flip deadlocks when such
+a hit waits behind a request that the host answers only after the completion.
+Because the next flip waits for the drain, a slot whose epoch differs from the
+current one is always of the draining epoch, and the rule needs no other
+state. The drain then waits only for:
 
 - slots at the head of their streams with a translation of the old epoch,
   whose wait is bounded by ``m_dma``
