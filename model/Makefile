@@ -1,7 +1,7 @@
 # protocol models, run outside CI
 BUILD ?= ../build/model
 THREADS ?= 2
-MODELS := invalidation pipeline irm_posting irm_invalidation
+MODELS := invalidation pipeline irm_posting irm_invalidation atc_protocol atc_pipeline
 
 .PHONY: all $(MODELS)
 
