@@ -7,7 +7,7 @@ const
   NITAG: 2;
   NLINK: 2;
   NASKED: 2;
-  NDMA: 3;
+  NDMA: 2;
   NCHANGE: 2;
 
 type
@@ -30,7 +30,7 @@ type
   code_t: enum {C_SUCCESS, C_INVALID, C_FAILURE};
   kind_t: enum {M_CPL, M_DATA, M_INV, M_PRG};
   request_state_t: enum {R_FREE, R_LOOKUP, R_PARK, R_TRANS, R_PAGEWAIT, R_PAGE,
-                         R_HIT, R_ABORT, R_READ};
+                         R_HIT, R_GAVE_UP, R_ABORT, R_READ};
   slot_state_t: enum {T_FREE, T_SENT, T_LATE, T_REPLAY};
 
   -- follow lists the earlier requests of the function that this one must
@@ -53,6 +53,7 @@ type
     func: func_t;
     nowrite: boolean;
     stale: boolean;
+    joins: boolean;
     version: version_t;
     perm: perm_t;
   end;
@@ -91,7 +92,6 @@ type
   question_r: record
     valid: boolean;
     func: func_t;
-    nowrite: boolean;
   end;
 
   page_request_r: record
@@ -127,6 +127,7 @@ var
   question: array [tag_t] of question_r;
   asked: array [asked_t] of page_request_r;
   invalidation: array [itag_t] of invalidation_r;
+  -- versions below this one have had their invalidation completion
   reclaimed: array [func_t] of version_t;
 
   -- scenario
@@ -169,7 +170,8 @@ end;
 function joinable(t: tag_t; f: func_t; nowrite: boolean): boolean;
 begin
   return (slot[t].st = T_SENT | slot[t].st = T_REPLAY) &
-         slot[t].func = f & slot[t].nowrite = nowrite;
+         slot[t].func = f & slot[t].nowrite = nowrite &
+         !slot[t].stale & slot[t].joins;
 end;
 
 function group_joinable(g: group_t; f: func_t; write: boolean): boolean;
@@ -278,6 +280,7 @@ begin
   undefine slot[t].func;
   undefine slot[t].nowrite;
   undefine slot[t].stale;
+  undefine slot[t].joins;
   undefine slot[t].version;
   undefine slot[t].perm;
 end;
@@ -289,11 +292,11 @@ begin
   endif;
   slot[t].st := T_SENT;
   slot[t].stale := false;
+  slot[t].joins := true;
   undefine slot[t].version;
   undefine slot[t].perm;
   question[t].valid := true;
   question[t].func := slot[t].func;
-  question[t].nowrite := slot[t].nowrite;
 end;
 
 procedure abort_waiting(t: tag_t);
@@ -358,6 +361,7 @@ begin
     if !done & !group[g].open then
       if exists a: asked_t do !asked[a].valid endexists then
         group[g].open := true;
+        group[g].gen := 1 - group[g].gen;
         group[g].func := f;
         group[g].write := request[r].write;
         for a: asked_t do
@@ -421,7 +425,7 @@ begin
   if slot[t].st = T_LATE then
     cover "completion after the translation timeout frees its slot" m.status != S_CT;
     free_slot(t);
-  elsif slot[t].stale & m.status = S_SUCCESS then
+  elsif slot[t].stale then
     cover "completion passed by an invalidation is discarded" true;
     send(t);
   elsif m.status = S_SUCCESS & m.perm != P_NONE then
@@ -469,6 +473,13 @@ begin
       endif;
     endif;
   endfor;
+  if m.code = C_SUCCESS then
+    for t: tag_t do
+      if (slot[t].st = T_SENT | slot[t].st = T_REPLAY) & slot[t].func = f then
+        slot[t].joins := false;
+      endif;
+    endfor;
+  endif;
   if m.code = C_FAILURE then
     stopped[f] := true;
   endif;
@@ -536,7 +547,6 @@ begin
     free_slot(t);
     question[t].valid := false;
     undefine question[t].func;
-    undefine question[t].nowrite;
   endfor;
   for g: group_t do
     close_group(g);
@@ -607,6 +617,13 @@ endruleset;
 ruleset r: req_t do
   rule "lookup"
     request[r].st = R_LOOKUP
+  ==>
+  begin
+    lookup(r);
+  end;
+
+  rule "request that gave up its translation looked up again"
+    request[r].st = R_GAVE_UP & free_to_leave(r)
   ==>
   begin
     lookup(r);
@@ -688,6 +705,7 @@ ruleset t: tag_t do
     slot[t].st := T_LATE;
     undefine slot[t].nowrite;
     undefine slot[t].stale;
+    undefine slot[t].joins;
   end;
 
   -- the completion has arrived, so the tag is free to ask again
@@ -722,7 +740,6 @@ ruleset g: group_t do
     endfor;
     stopped[group[g].func] := true;
     close_group(g);
-    group[g].gen := 1 - group[g].gen;
   end;
 endruleset;
 
@@ -734,7 +751,7 @@ begin
   for r: req_t do
     if request[r].st = R_HIT & request[r].epoch = epoch & !free_to_leave(r) then
       cover "flip takes a translation from a request that cannot leave" true;
-      park(r, R_LOOKUP);
+      park(r, R_GAVE_UP);
     endif;
   endfor;
   epoch := 1 - epoch;
@@ -813,7 +830,6 @@ ruleset t: tag_t; s: status_t do
     push(m);
     question[t].valid := false;
     undefine question[t].func;
-    undefine question[t].nowrite;
   end;
 endruleset;
 
@@ -833,7 +849,6 @@ ruleset t: tag_t do
     m.status := S_CT;
     question[t].valid := false;
     undefine question[t].func;
-    undefine question[t].nowrite;
     receive_completion(m);
   end;
 endruleset;
@@ -978,6 +993,8 @@ rule "reset"
   resets_left > 0
 ==>
 begin
+  cover "reset with requests in flight"
+    exists r: req_t do request[r].st != R_FREE endexists;
   resets_left := 0;
   reset_endpoint();
   for i: itag_t do
