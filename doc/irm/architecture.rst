@@ -130,14 +130,27 @@ is free, and a new re-lookup waits until the previous one has left cycle 4, so
 that parked slots cannot crowd the port while the free signal lags. An engine
 holds the handle, the set index of its first miss, the entry address formed
 from the table base when the fetch starts, the entry read, a 32-bit mask of
-waiting slots with its lowest slot kept one-hot in a register, and a stale
-bit.
+waiting slots with the next slot to replay kept one-hot in a register, and a
+stale bit.
+
+Free engines are kept for parked slots. ``sk_irm_msi`` drives ``alloc_ok``
+low while a slot is parked, a re-lookup is in cycles 1 to 4, or a PARK result
+is in cycle 4, except in the cycle in which its re-lookup is in cycle 3. While
+``alloc_ok`` is low, a miss may join only a fetch that has not yet been
+granted its FILL, and otherwise parks. A re-lookup is issued only when an
+engine is free, and no other miss can take that engine before the re-lookup
+reaches cycle 3, so a slot parks at most once. The rule is needed because
+misses that enter from the port in the cycles before a re-lookup would
+otherwise take every engine that frees, and a parked slot could then wait
+forever.
 
 When the read returns, the engine asks for a FILL, and then for one REPLAY per
-waiting slot, lowest slot first. Fills go ahead of replays, round robin within
-each, through one request register. A slot that joins before the last replay
-is added to the mask. A fill first takes a way that already holds its handle,
-so that a handle fetched again never sits twice in one set.
+waiting slot. Fills go ahead of replays, round robin within each, through one
+request register. An engine replays its waiting slots round robin, starting
+above the slot it replayed last, so a slot is replayed before any other slot
+of its engine is replayed twice. A slot that joins before the last replay is
+added to the mask. A fill first takes a way that already holds its handle, so
+that a handle fetched again never sits twice in one set.
 
 The stale bit is tested where an operation reaches cycle 1, not at the
 request, because an invalidation can enter one cycle ahead of a granted fill
@@ -234,6 +247,10 @@ table says otherwise. Handshake channels use valid and ready.
    * - ``p1_epoch``
      - 1
      - epoch taken by the operation, combinational in cycle 1
+   * - ``alloc_ok``
+     - 1
+     - a miss in cycle 3 may take a free engine or join a fetch that is
+       replaying, combinational from flops
 
 .. list-table:: ``sk_irm_cache`` to ``sk_irm_msi``
    :header-rows: 1

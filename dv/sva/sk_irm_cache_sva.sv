@@ -164,6 +164,10 @@ module sk_irm_cache_fetch_sva (
     input logic [   `IRM_FETCHES*`IRM_SLOTS-1:0] mask,
     input logic [              `IRM_FETCHES-1:0] same,
     input logic                                  c3_miss,
+    input logic                                  c3_alloc_ok,
+    input logic [              `IRM_FETCHES-1:0] alloc,
+    input logic [              `IRM_FETCHES-1:0] join_slot,
+    input logic [              `IRM_FETCHES-1:0] joinable,
     input logic                                  req_valid_reg,
     input logic [                 `IRM_OP_W-1:0] req_op_reg,
     input logic [               `IRM_SLOT_W-1:0] req_slot_reg
@@ -213,6 +217,13 @@ module sk_irm_cache_fetch_sva (
   a_miss_joins_one :
   assert property (@(posedge clk) disable iff (!rst_n) c3_miss |-> $onehot0(same));
 
+  // a new miss never takes an engine that a parked slot waits for, nor joins a
+  // fetch that is replaying
+  a_alloc_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n) (|alloc) |-> c3_alloc_ok);
+  a_late_join_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n) (|(join_slot & ~joinable)) |-> c3_alloc_ok);
+
   // a requested replay's slot has left the mask
   a_requested_slot_left :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -244,6 +255,7 @@ module sk_irm_cache_engine_sva (
     input logic                  take_fill,
     input logic                  take_replay,
     input logic [`IRM_SLOTS-1:0] first_reg,
+    input logic [`IRM_SLOTS-1:0] above_reg,
     input logic                  join_slot,
     input logic [`IRM_SLOTS-1:0] join_bit,
     input logic                  back_slot,
@@ -284,9 +296,16 @@ module sk_irm_cache_engine_sva (
       first_reg
   ) && (first_reg & mask_reg) == first_reg);
 
-  // the kept first slot is the lowest waiting one
-  a_first_lowest :
-  assert property (@(posedge clk) disable iff (!rst_n) first_reg == (mask_reg & (~mask_reg + 1'b1)));
+  // the kept first slot is the lowest waiting one above the last replayed,
+  // else the lowest
+  function automatic logic [`IRM_SLOTS-1:0] next_slot(input logic [`IRM_SLOTS-1:0] waiting,
+                                                      input logic [`IRM_SLOTS-1:0] above);
+    logic [`IRM_SLOTS-1:0] upper = waiting & above;
+    return upper != '0 ? upper & (~upper + 1'b1) : waiting & (~waiting + 1'b1);
+  endfunction
+
+  a_first_round_robin :
+  assert property (@(posedge clk) disable iff (!rst_n) first_reg == next_slot(mask_reg, above_reg));
   a_join_new :
   assert property (@(posedge clk) disable iff (!rst_n) join_slot |-> $onehot(
       join_bit

@@ -109,6 +109,7 @@ module sk_irm (
   wire [     `IRM_FETCH_W-1:0] req_fetch;
   wire [      `IRM_SLOT_W-1:0] req_slot;
   wire                         fetch_free;
+  wire                         alloc_ok;
   wire                         p4_valid;
   wire [       `IRM_RES_W-1:0] p4_result;
   wire [      `IRM_SLOT_W-1:0] p4_slot;
@@ -281,6 +282,7 @@ module sk_irm (
       .req_fetch              (req_fetch),
       .req_slot               (req_slot),
       .fetch_free             (fetch_free),
+      .alloc_ok               (alloc_ok),
       .p4_valid               (p4_valid),
       .p4_result              (p4_result),
       .p4_slot                (p4_slot),
@@ -336,6 +338,7 @@ module sk_irm (
       .req_fetch      (req_fetch),
       .req_slot       (req_slot),
       .fetch_free     (fetch_free),
+      .alloc_ok       (alloc_ok),
       .p4_valid       (p4_valid),
       .p4_result      (p4_result),
       .p4_slot        (p4_slot),

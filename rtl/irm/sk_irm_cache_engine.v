@@ -26,6 +26,7 @@ module sk_irm_cache_engine (
     input  wire [ `IRM_ENTRY_W-1:0] beat_data,
     output wire                     open,
     output wire                     want_read,
+    output wire                     joinable,
     output wire                     want_fill,
     output wire                     want_replay,
     output wire                     stale,
@@ -52,6 +53,7 @@ module sk_irm_cache_engine (
   reg stale_reg;
   reg [SLOTS-1:0] mask_reg;
   reg [SLOTS-1:0] first_reg;
+  reg [SLOTS-1:0] above_reg;
   reg [`IRM_HANDLE_W-1:0] handle_reg;
   reg [`IRM_SET_W-1:0] set_reg;
   reg [`IRM_PA_W-1:0] addr_reg;
@@ -64,13 +66,20 @@ module sk_irm_cache_engine (
   wire stale_now = stale_reg || inv_hit;
   wire keep = beat && (state_reg == ST_WAIT) && !stale_now;
 
-  // a replay always takes the lowest waiting slot, which is kept one-hot in a
-  // register so that the request arbiter never waits for a 32-bit search
+  // replays take the waiting slots round robin, the lowest above the slot
+  // replayed last and then the lowest, so a slot that joins late cannot pass
+  // one that waits. The next slot is kept one-hot in a register so that the
+  // request arbiter never waits for a 32-bit search.
   wire [SLOTS-1:0] added = ({SLOTS{join_slot}} & join_bit) | ({SLOTS{back_slot}} & back_bit);
   wire [SLOTS-1:0] kept = mask_reg | added;
   wire [SLOTS-1:0] rest = (mask_reg & ~first_reg) | added;
-  wire [SLOTS-1:0] kept_first = kept & (~kept + 1'b1);
-  wire [SLOTS-1:0] rest_first = rest & (~rest + 1'b1);
+  wire [SLOTS-1:0] above_next = ~((first_reg << 1) - 1'b1);
+  wire [SLOTS-1:0] kept_above = kept & above_reg;
+  wire [SLOTS-1:0] rest_above = rest & above_next;
+  wire [SLOTS-1:0] kept_first = (|kept_above) ? kept_above & (~kept_above + 1'b1) :
+      kept & (~kept + 1'b1);
+  wire [SLOTS-1:0] rest_first = (|rest_above) ? rest_above & (~rest_above + 1'b1) :
+      rest & (~rest + 1'b1);
   wire [SLOTS-1:0] mask_next = take_replay ? rest : kept;
 
   // a stale engine reads again only once none of its operations is between
@@ -125,10 +134,14 @@ module sk_irm_cache_engine (
       stale_reg <= 1'b0;
       mask_reg  <= {SLOTS{1'b0}};
       first_reg <= {SLOTS{1'b0}};
+      above_reg <= {SLOTS{1'b1}};
     end else begin
       state_reg <= state_next;
       mask_reg  <= mask_next;
       first_reg <= take_replay ? rest_first : kept_first;
+      if (take_replay) begin
+        above_reg <= above_next;
+      end
 
       // an invalidation in the cycle of the read's issue keeps the mark, so the
       // engine may read once more than needed
@@ -155,6 +168,7 @@ module sk_irm_cache_engine (
 
   assign open = state_reg != ST_IDLE;
   assign want_read = state_reg == ST_READ;
+  assign joinable = (state_reg == ST_READ) || (state_reg == ST_WAIT) || (state_reg == ST_FILL);
   assign want_fill = (state_reg == ST_FILL) && !stale_reg;
   assign want_replay = (state_reg == ST_REPLAY) && !stale_reg && (|mask_reg);
   assign stale = stale_reg;

@@ -22,6 +22,7 @@ module sk_irm_cache_fetch (
     input  wire [  `IRM_HANDLE_W-1:0] c3_handle,
     input  wire [     `IRM_SET_W-1:0] c3_set,
     input  wire [   `IRM_FETCH_W-1:0] c3_fetch,
+    input  wire                       c3_alloc_ok,
     output wire                       c3_wait,
     output wire [   `IRM_ENTRY_W-1:0] c3_entry,
     output wire                       c3_error,
@@ -60,6 +61,7 @@ module sk_irm_cache_fetch (
   // engine outputs
   wire [FETCHES-1:0] open;
   wire [FETCHES-1:0] want_read;
+  wire [FETCHES-1:0] joinable;
   wire [FETCHES-1:0] want_fill;
   wire [FETCHES-1:0] want_replay;
   wire [FETCHES-1:0] stale;
@@ -100,16 +102,21 @@ module sk_irm_cache_fetch (
     {ENTRY_SHIFT{1'b0}}
   };
 
-  // a miss joins the open fetch of its handle, else takes a free one
+  // a miss joins the fetch of its handle, else takes a free engine, else
+  // parks. While the slot unit holds engines for parked slots, only its
+  // re-lookup may take an engine or join a fetch that is already replaying,
+  // so that new misses cannot keep the request register busy.
   wire [FETCHES-1:0] same;
+  wire [FETCHES-1:0] join_hit = same & (joinable | {FETCHES{c3_alloc_ok}});
   wire [FETCHES-1:0] idle = ~open;
   wire [FETCHES-1:0] idle_first = idle & (~idle + 1'b1);
-  wire join_open = |same;
-  wire [FETCHES-1:0] alloc = {FETCHES{c3_miss && !join_open}} & idle_first;
-  wire [FETCHES-1:0] join_slot = {FETCHES{c3_miss}} & (join_open ? same : idle_first);
+  wire join_open = |join_hit;
+  wire take_idle = c3_miss && !(|same) && c3_alloc_ok && (|idle);
+  wire [FETCHES-1:0] alloc = {FETCHES{take_idle}} & idle_first;
+  wire [FETCHES-1:0] join_slot = ({FETCHES{c3_miss}} & join_hit) | alloc;
   wire [SLOTS-1:0] c3_bit = {{(SLOTS - 1) {1'b0}}, 1'b1} << c3_slot;
 
-  assign c3_wait = c3_miss && (join_open || (|idle));
+  assign c3_wait = (c3_miss && join_open) || take_idle;
   assign fetch_free = |idle;
 
   // fills ahead of replays, round robin within each
@@ -296,6 +303,7 @@ module sk_irm_cache_fetch (
           .beat_data   (fetch_r_data),
           .open        (open[f]),
           .want_read   (want_read[f]),
+          .joinable    (joinable[f]),
           .want_fill   (want_fill[f]),
           .want_replay (want_replay[f]),
           .stale       (stale[f]),

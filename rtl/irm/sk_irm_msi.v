@@ -30,6 +30,7 @@ module sk_irm_msi (
     input wire [`IRM_FETCH_W-1:0] req_fetch,
     input wire [`IRM_SLOT_W-1:0] req_slot,
     input wire fetch_free,
+    output wire alloc_ok,
 
     input wire p4_valid,
     input wire [`IRM_RES_W-1:0] p4_result,
@@ -78,6 +79,7 @@ module sk_irm_msi (
   // a re-lookup waits until the one before it has left cycle 4, so that it
   // sees fetch_free after that one took an engine
   localparam RELOOK_GAP = 4;
+  localparam RELOOK_C3 = 2;
 
   reg ready_reg;
   reg [RELOOK_GAP-1:0] relook_age_reg;
@@ -167,6 +169,14 @@ module sk_irm_msi (
           {{(SET_W - FOLD_W) {1'b0}}, handle[HANDLE_W-1:2*SET_W]};
     end
   endfunction
+
+  // a new miss may take a free engine only while no slot is parked and no
+  // re-lookup is in the pipeline, so freed engines go to parked slots in their
+  // round-robin order and a parked slot never loses to newer misses
+  wire p4_park = p4_valid && p4_result == `IRM_RES_PARK;
+  wire park_hold = relook_any || (|relook_age_reg) || p4_park;
+
+  assign alloc_ok = relook_age_reg[RELOOK_C3] || !park_hold;
 
   // stage-1 registers
   wire flip = valid_reg && op_reg == `IRM_OP_FLIP;

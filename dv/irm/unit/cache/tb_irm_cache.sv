@@ -44,6 +44,7 @@ module tb_irm_cache;
   logic [4:0] p1_count;
   logic p1_kill;
   logic p1_epoch;
+  logic alloc_ok;
   logic req_valid;
   logic req_ready;
   logic [`IRM_OP_W-1:0] req_op;
@@ -107,6 +108,7 @@ module tb_irm_cache;
       .req_fetch      (req_fetch),
       .req_slot       (req_slot),
       .fetch_free     (fetch_free),
+      .alloc_ok       (alloc_ok),
       .p4_valid       (p4_valid),
       .p4_result      (p4_result),
       .p4_slot        (p4_slot),
@@ -447,6 +449,7 @@ module tb_irm_cache;
     bit           bounce;
     logic [127:0] entry;
     bit           err;
+    bit           relook;
   } op_t;
 
   op_t cur_op;
@@ -493,7 +496,8 @@ module tb_irm_cache;
         hi: -1,
         bounce: 1'b0,
         entry: '0,
-        err: 1'b0
+        err: 1'b0,
+        relook: 1'b0
     };
     return o;
   endfunction
@@ -562,6 +566,16 @@ module tb_irm_cache;
     end
   endtask
 
+  // the slot unit lets a miss take an engine only when it is a re-lookup or
+  // no slot is parked and no re-lookup is in the pipeline
+  function automatic bit alloc_allowed(input op_t cycle1);
+    bit hold = cycle1.valid && cycle1.relook;
+    for (int s = 0; s < SLOTS; s++) if (slot_state[s] == SLOT_PARK) hold = 1'b1;
+    for (int i = 0; i < 3; i++) if (pipe[i].valid && pipe[i].relook) hold = 1'b1;
+    if (p4_valid && p4_result == `IRM_RES_PARK) hold = 1'b1;
+    return (pipe[1].valid && pipe[1].relook) || !hold;
+  endfunction
+
   // entry arbiter of the slot unit and the memory beats, driven between edges
 
   bit drive_seeded = 1'b0;
@@ -623,6 +637,7 @@ module tb_irm_cache;
           slot_state[p] = SLOT_PIPE;
           o = slot_op(p, `IRM_OP_LOOKUP);
           o.live = !chance(kill_pct);
+          o.relook = 1'b1;
         end else if (new_q.size() > 0) begin
           s = free_slot();
           if (s >= 0) begin
@@ -650,6 +665,7 @@ module tb_irm_cache;
     o.epoch = epoch;
     cur_op  = o;
     drive_op(o);
+    alloc_ok = alloc_allowed(o);
   end
 
   // results at cycle 4
@@ -1437,6 +1453,40 @@ module tb_irm_cache;
     $display("test park done");
   endtask
 
+  // while a slot is parked, a new miss parks even with an engine free
+  task automatic test_park_priority();
+    logic [15:0] rid = 16'h0778;
+    logic [15:0] h = 16'h4100;
+    int ids[14];
+    for (int i = 0; i < 14; i++) begin
+      write_entry(h + 16'(i), good_entry(rid));
+      mem_hold[h+16'(i)] = i < 8;
+    end
+    relookup_pct = 0;
+    for (int i = 0; i < 8; i++) ids[i] = lookup(rid, h + 16'(i));
+    for (int i = 0; i < 8; i++) wait_misses(ids[i], 1);
+    ids[8] = lookup(rid, h + 16'(8));
+    for (int i = 0; i < 50 && !res_parks.exists(ids[8]); i++) @(posedge clk);
+    if (!res_parks.exists(ids[8])) fail("ninth miss did not park");
+    mem_hold[h] = 1'b0;
+    wait_done(ids[0]);
+    for (int i = 0; i < 50 && !fetch_free; i++) @(posedge clk);
+    if (!fetch_free) fail("no engine freed");
+
+    // newer misses must leave the free engine to the parked slot
+    for (int i = 9; i < 14; i++) begin
+      ids[i] = lookup(rid, h + 16'(i));
+      for (int k = 0; k < 50 && !res_parks.exists(ids[i]) && !res_misses.exists(ids[i]); k++)
+        @(posedge clk);
+      if (!res_parks.exists(ids[i])) fail($sformatf("miss %0d took an engine from a parked slot", i));
+    end
+    relookup_pct = 60;
+    for (int i = 1; i < 8; i++) mem_hold[h+16'(i)] = 1'b0;
+    for (int i = 0; i < 14; i++) expect_final(ids[i], `IRM_RES_REMAP, 0, "park priority");
+    wait_idle();
+    $display("test park priority done");
+  endtask
+
   task automatic test_checks();
     logic [15:0] sid = 16'h1234;
     logic [15:0] h = 16'h5000;
@@ -1690,6 +1740,7 @@ module tb_irm_cache;
     test_replacement();
     test_set_spread();
     test_park();
+    test_park_priority();
     test_checks();
     test_pass_fault_kill();
     test_base();
