@@ -564,6 +564,49 @@ passed cycle 1 completes normally. A release-device command frees the
 requester's entry, and its interrupts that reach cycle 1 after the release
 has taken effect are served.
 
+Completion bound
+----------------
+
+Every accepted interrupt ends within a number of cycles that depends on the
+memory latency and on the other interrupts in the block. The bound holds
+while ``m_int_ready`` is high in every cycle and ``rst_n`` stays high, and is
+stated in the terms below, which a testbench measures over a run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - term
+     - meaning
+   * - *L*
+     - the largest number of cycles from the address handshake of an
+       ``m_axi`` transaction to its last response (the read beat, the write
+       response, or the later of both for an AtomicLoad)
+   * - *A*
+     - the largest number of cycles that an address or write data presented
+       on ``m_axi`` waits for its ready
+   * - *N*
+     - the interrupts accepted before this one that have not ended in its
+       cycle 0
+   * - *K*
+     - the interrupts accepted after its cycle 0 and before it ends
+   * - *C*
+     - the commands in progress in its cycle 0 or read from the ring before it
+       ends
+
+An interrupt accepted in cycle 0 ends, as counted in `Faults`_, no later than
+cycle
+
+    *T* = 7\ *L* + 200\ *R* + 200 + (*N* + *K*)(⌈3\ *L*/8⌉ + 11\ *R* + 30)
+    + *C* (2\ *L* + 16\ *R* + 30), with *R* = *A* + 2.
+
+The first three terms cover the interrupt's own work: the lookup, at most one
+park and one table read, its replay, and a posting that may wait for an
+earlier posting of its word and for an engine before its two atomics. The
+term in *N* + *K* bounds what every other interrupt can take from it at the
+lookup pipeline, the fetch engines, the posting engines, the memory port and
+``m_int``. Each command can make its fetch read again and takes memory-port
+and pipeline cycles.
+
 Commands
 --------
 
