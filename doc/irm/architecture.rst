@@ -202,6 +202,43 @@ notification, which waits in a four-entry notification queue. The ``m_int``
 arbiter takes the delivery queue, the notification queue and the own message
 round robin.
 
+Completion bound
+----------------
+
+The completion bound of the interface specification follows from the
+arbitration order and the longest occupancy of each shared resource, with
+``m_int`` always ready. *R* = *A* + 2 is the longest time a transaction holds
+the read or write slot of the memory port.
+
+.. list-table:: The interrupt's own work
+   :header-rows: 1
+
+   * - step
+     - cycles
+   * - lookup, re-lookup after its one park, and replay through the pipeline
+     - 12
+   * - table read: at most eight reads ahead on the read slot, then the
+       memory
+     - *L* + 8\ *R* + 4
+   * - one posting in an engine (*T*\ :sub:`p`): each atomic waits behind at
+       most 15 engines and one record write per engine on the write slot
+     - 2\ *L* + 64\ *R* + 8
+   * - engine occupancy (*T*\ :sub:`e`): *T*\ :sub:`p` and the push of its
+       notification behind 19 others at three cycles each
+     - 2\ *L* + 64\ *R* + 72
+   * - posting: the earlier posting of its word, an engine, then its own
+       atomics
+     - 2\ *T*\ :sub:`e` + *T*\ :sub:`p`
+
+Every other interrupt can take from it at most four pipeline entries at two
+cycles each, one re-lookup gap of five cycles, an eighth of a table read and
+of an engine occupancy, one read and one record write on the memory port, and
+two turns of three cycles on ``m_int``. The eighth of an engine occupancy
+holds because at least 11 of the 16 engines are busy whenever ``post_space``
+is low. A command can mark the interrupt's fetch stale during its read issue,
+which costs two more reads, and takes pipeline and memory-port cycles of its
+own.
+
 Unit channels
 -------------
 
