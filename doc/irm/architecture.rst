@@ -130,14 +130,27 @@ is free, and a new re-lookup waits until the previous one has left cycle 4, so
 that parked slots cannot crowd the port while the free signal lags. An engine
 holds the handle, the set index of its first miss, the entry address formed
 from the table base when the fetch starts, the entry read, a 32-bit mask of
-waiting slots with its lowest slot kept one-hot in a register, and a stale
-bit.
+waiting slots with the next slot to replay kept one-hot in a register, and a
+stale bit.
+
+Free engines are kept for parked slots. ``sk_irm_msi`` drives ``alloc_ok``
+low while a slot is parked, a re-lookup is in cycles 1 to 4, or a PARK result
+is in cycle 4, except in the cycle in which its re-lookup is in cycle 3. While
+``alloc_ok`` is low, a miss may join only a fetch that has not yet been
+granted its FILL, and otherwise parks. A re-lookup is issued only when an
+engine is free, and no other miss can take that engine before the re-lookup
+reaches cycle 3, so a slot parks at most once. The rule is needed because
+misses that enter from the port in the cycles before a re-lookup would
+otherwise take every engine that frees, and a parked slot could then wait
+forever.
 
 When the read returns, the engine asks for a FILL, and then for one REPLAY per
-waiting slot, lowest slot first. Fills go ahead of replays, round robin within
-each, through one request register. A slot that joins before the last replay
-is added to the mask. A fill first takes a way that already holds its handle,
-so that a handle fetched again never sits twice in one set.
+waiting slot. Fills go ahead of replays, round robin within each, through one
+request register. An engine replays its waiting slots round robin, starting
+above the slot it replayed last, so a slot is replayed before any other slot
+of its engine is replayed twice. A slot that joins before the last replay is
+added to the mask. A fill first takes a way that already holds its handle, so
+that a handle fetched again never sits twice in one set.
 
 The stale bit is tested where an operation reaches cycle 1, not at the
 request, because an invalidation can enter one cycle ahead of a granted fill
@@ -189,6 +202,43 @@ notification, which waits in a four-entry notification queue. The ``m_int``
 arbiter takes the delivery queue, the notification queue and the own message
 round robin.
 
+Completion bound
+----------------
+
+The completion bound of the interface specification follows from the
+arbitration order and the longest occupancy of each shared resource, with
+``m_int`` always ready. *R* = *A* + 2 is the longest time a transaction holds
+the read or write slot of the memory port.
+
+.. list-table:: The interrupt's own work
+   :header-rows: 1
+
+   * - step
+     - cycles
+   * - lookup, re-lookup after its one park, and replay through the pipeline
+     - 12
+   * - table read: at most eight reads ahead on the read slot, then the
+       memory
+     - *L* + 8\ *R* + 4
+   * - one posting in an engine (*T*\ :sub:`p`): each atomic waits behind at
+       most 15 engines and one record write per engine on the write slot
+     - 2\ *L* + 64\ *R* + 8
+   * - engine occupancy (*T*\ :sub:`e`): *T*\ :sub:`p` and the push of its
+       notification behind 19 others at three cycles each
+     - 2\ *L* + 64\ *R* + 72
+   * - posting: the earlier posting of its word, an engine, then its own
+       atomics
+     - 2\ *T*\ :sub:`e` + *T*\ :sub:`p`
+
+Every other interrupt can take from it at most four pipeline entries at two
+cycles each, one re-lookup gap of five cycles, an eighth of a table read and
+of an engine occupancy, one read and one record write on the memory port, and
+two turns of three cycles on ``m_int``. The eighth of an engine occupancy
+holds because at least 11 of the 16 engines are busy whenever ``post_space``
+is low. A command can mark the interrupt's fetch stale during its read issue,
+which costs two more reads, and takes pipeline and memory-port cycles of its
+own.
+
 Unit channels
 -------------
 
@@ -234,6 +284,10 @@ table says otherwise. Handshake channels use valid and ready.
    * - ``p1_epoch``
      - 1
      - epoch taken by the operation, combinational in cycle 1
+   * - ``alloc_ok``
+     - 1
+     - a miss in cycle 3 may take a free engine or join a fetch that is
+       replaying, combinational from flops
 
 .. list-table:: ``sk_irm_cache`` to ``sk_irm_msi``
    :header-rows: 1
