@@ -112,7 +112,7 @@ PROOFS_iommu := sk_fifo sk_rr_arb sk_cmd_ats sk_ptw_walk sk_req
 PROOF_SIMS_iommu := lib_formal cmd_ats_formal
 
 # the remapper's proofs, dv/formal/NAME.sby, and its SVA runs, dv/formal/tb_NAME.f
-PROOFS_irm := sk_irm_log sk_irm_msi sk_irm_post
+PROOFS_irm := sk_irm_log sk_irm_msi sk_irm_post sk_irm_drain
 PROOF_SIMS_irm := irm_log_formal irm_msi_formal irm_post_formal
 
 # four proofs at a time, each on two cores
