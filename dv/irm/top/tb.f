@@ -6,6 +6,7 @@ dv/sva/sk_irm_post_sva.sv
 dv/sva/sk_irm_cmd_sva.sv
 dv/sva/sk_irm_log_sva.sv
 dv/sva/sk_irm_csr_sva.sv
+dv/sva/sk_irm_drain_sva.sv
 +incdir+dv/irm/top
 dv/irm/top/sk_irm_tb_pkg.sv
 dv/irm/top/sk_irm_ref_pkg.sv
