@@ -23,8 +23,3 @@
 `undef IRM_PBUFS
 `define IRM_PBUF_W 3
 `define IRM_PBUFS 6
-
-`undef IRM_SET_W
-`undef IRM_CACHE_ADDR_W
-`define IRM_SET_W 2
-`define IRM_CACHE_ADDR_W 4
