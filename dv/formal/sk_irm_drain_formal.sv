@@ -265,13 +265,18 @@ module sk_irm_drain_formal (
   end
 
 `ifdef SK_FORMAL_COVER
+  logic [1:0] engine_left;
+  always @(*) begin
+    engine_left = 2'b00;
+    for (int g = 0; g < ENGINES; g++) engine_left = engine_left | posting[g];
+  end
+
   always @(posedge clk) begin
     if (initialized && rst_n) begin
       c_report : cover (report);
       c_report_posted : cover (report && post_left[!old_epoch]);
       c_merge_engine : cover (|(eng_merge & eng_live) && pb_ghost != 2'b00);
-      c_old_in_engine : cover (dut.u_cmd.state_reg == S_DRAIN && flipped &&
-          post_left[old_epoch] && stage_left[!old_epoch]);
+      c_old_in_engine : cover (dut.u_cmd.state_reg == S_DRAIN && flipped && engine_left[old_epoch]);
     end
   end
 `endif
