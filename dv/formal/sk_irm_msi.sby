@@ -28,6 +28,7 @@ opt -fast
 
 [file files.f]
 sk_rr_arb.v
+sk_onehot_index.v
 sk_irm_msi_decode.v
 sk_irm_msi_slots.v
 sk_irm_msi_contain.v
@@ -37,6 +38,7 @@ sk_irm_msi_formal.sv
 [files]
 rtl/irm/sk_irm_defs.vh
 rtl/lib/sk_rr_arb.v
+rtl/lib/sk_onehot_index.v
 rtl/irm/sk_irm_msi_decode.v
 rtl/irm/sk_irm_msi_slots.v
 rtl/irm/sk_irm_msi_contain.v
