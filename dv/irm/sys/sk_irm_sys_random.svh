@@ -3,7 +3,7 @@
 localparam int MIXED_HANDLES = 300;
 localparam int MIXED_GOOD_HANDLE = 310;
 
-function automatic bit [127:0] mixed_entry(int h, bit [15:0] rids[$], int descriptors);
+function automatic bit [127:0] mixed_entry(int h, bit [15:0] rids[$]);
   bit [15:0] sid;
   int pick;
   sid = rids[$urandom % rids.size()];
@@ -13,8 +13,8 @@ function automatic bit [127:0] mixed_entry(int h, bit [15:0] rids[$], int descri
                        REMAP_DEST | 32'(h << 8) | 32'($urandom % 256));
   if (pick < 85) begin
     int d;
-    d = int'($urandom % descriptors);
-    return posted_entry(1'b1, urange(0, 2), sid, 8'($urandom), d % 3 == 0,
+    d = live_descriptors[$urandom % live_descriptors.size()];
+    return posted_entry(1'b1, urange(0, 2), sid, 8'($urandom), harness.cpu.desc_urgent[d] == 1,
                         harness.cpu.desc_base[d]);
   end
   if (pick < 92) return remap_entry(1'b0, 0, sid, 8'($urandom), 2'd0, 32'($urandom));
@@ -32,17 +32,19 @@ function automatic bit [15:0] sender_of(int h, bit [15:0] rids[$]);
   return e[31:16] ^ 16'(e[3:2] == 1 ? $urandom % 8 : 0);
 endfunction
 
-// The board keeps a merged interrupt until its hang check, and a new value of its
-// entry would let it take a later interrupt's message. Entries with postings in
-// flight therefore keep their value.
-function automatic bit posting_in_flight(int h);
-  outcome_t list[$];
-  if (!bucket.exists(h)) return 1'b0;
-  foreach (bucket[h][i]) begin
-    outcomes_of(bucket[h][i], 0, 1'b0, list);
-    foreach (list[j]) if (list[j].kind == OUT_POST) return 1'b1;
+// a few draws for a value that keeps the entry's interrupts in flight clear
+function automatic void mixed_rewrite(int h, bit [15:0] rids[$]);
+  for (int tries = 0; tries < 8; tries++) begin
+    bit [127:0] value;
+    value = mixed_entry(h, rids);
+    if (rewrite_clear(h, value)) begin
+      rewrites++;
+      rewrites_in_flight += int'(posting_in_flight(h));
+      set_entry(h, value);
+      return;
+    end
   end
-  return 1'b0;
+  rewrites_kept++;
 endfunction
 
 task automatic remove_contained_extra();
@@ -71,10 +73,12 @@ task automatic test_random();
     r = 16'h2000 + 16'($urandom % 4096);
     if (!(r inside {rids}) && r != ATTACK_RID) rids.push_back(r);
   end
-  for (int d = 0; d < descriptors; d++) void'(new_descriptor(8'($urandom), d % 3 == 0));
+  live_descriptors.delete();
+  for (int d = 0; d < descriptors; d++)
+    live_descriptors.push_back(new_descriptor(8'($urandom), d % 3 == 0));
   harness.cpu.sn_per_mille = 2;
   harness.cpu.migrate_per_mille = 1;
-  for (int h = 0; h < MIXED_HANDLES; h++) set_entry(h, mixed_entry(h, rids, descriptors));
+  for (int h = 0; h < MIXED_HANDLES; h++) set_entry(h, mixed_entry(h, rids));
   set_entry(MIXED_GOOD_HANDLE, remap_to(MIXED_GOOD_HANDLE, ATTACK_RID));
   set_error(table_base + 16 * 7, LINE_ERROR);
   set_error(table_base + 16 * 8, LINE_DECERR);
@@ -91,7 +95,9 @@ task automatic test_random();
         bit [15:0] rid;
         h = int'($urandom % (MIXED_HANDLES + 8));
         rid = sender_of(h, rids);
+        if (!sender_clear(h, rid)) rid = sender_of(h, rids);
         if (chance(3)) send(rid, msi_compat_addr(8'($urandom)), $urandom);
+        else if (!sender_clear(h, rid)) continue;
         else if (chance(5)) send(rid, msi_remap_addr(16'(h / 2), 1'b1), 32'(h - h / 2));
         else send_handle(rid, h);
         if (chance(5)) wait_sent();
@@ -108,10 +114,19 @@ task automatic test_random();
         int c;
         wait_cycles(urange(200, 2500));
         if (stop) break;
+        if (chance(15)) begin
+          move_descriptor(int'($urandom % live_descriptors.size()));
+          continue;
+        end
         c = urange(0, 3);
-        h = int'($urandom % MIXED_HANDLES) & ~((1 << c) - 1);
-        for (int k = 0; k < (1 << c); k++)
-          if (!posting_in_flight(h + k)) set_entry(h + k, mixed_entry(h + k, rids, descriptors));
+        h = int'($urandom % MIXED_HANDLES);
+        if (chance(60)) begin
+          int busy;
+          busy_handle(MIXED_HANDLES, 400, busy);
+          if (busy >= 0) h = busy;
+        end
+        h = h & ~((1 << c) - 1);
+        for (int k = 0; k < (1 << c); k++) mixed_rewrite(h + k, rids);
         if (chance(25)) cmd_put(cmd_release_device(rids[$urandom % rids.size()]));
         case ($urandom % 4)
           0: invalidate(cmd_invalidate_entries(c, 16'(h)), 1'b1, 1'b0);
@@ -175,14 +190,15 @@ task automatic test_random();
         int d;
         int line;
         wait_cycles(urange(1000, 4000));
-        d = int'($urandom % descriptors);
+        d = live_descriptors[$urandom % live_descriptors.size()];
         line = urange(0, 2);
         set_error(harness.cpu.desc_base[d] + 52'(16 * line),
                   chance(50) ? LINE_ERROR : LINE_ERROR_B);
         errors_made++;
         int_stall_percent = urange(0, 60);
         wait_cycles(urange(100, 600));
-        set_error(harness.cpu.desc_base[d] + 52'(16 * line), LINE_OK);
+        if (d inside {live_descriptors})
+          set_error(harness.cpu.desc_base[d] + 52'(16 * line), LINE_OK);
       end
     end
   join
@@ -192,6 +208,9 @@ task automatic test_random();
   reconcile("random");
   $display("random: contained %0d times, released %0d times, %0d descriptor errors",
            contained_times, released_times, errors_made);
+  $display("random: %0d entries rewritten, %0d with postings in flight, %0d kept",
+           rewrites, rewrites_in_flight, rewrites_kept);
+  $display("random: %0d descriptors moved", descriptor_moves);
   $display("random: cpu consumed %0d, notifications %0d, SN changes %0d, migrations %0d",
            harness.cpu.consumed, harness.cpu.notifications, harness.cpu.sn_changes,
            harness.cpu.migrations);

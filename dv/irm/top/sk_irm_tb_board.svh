@@ -61,30 +61,41 @@ int own_exact = -1;
 // longest memory latency, with room for the delivery and log queues
 int hang_bound = 5 * (300 + 40) + 500;
 
+function automatic int wait_bound();
+  return hang_bound;
+endfunction
+
 // entry values and interrupts in flight
 version_t versions[int][$];
 track_t msis[int];
+track_t merges[int];
 int bucket[int][$];
 int next_msi;
 int msg_handles[bit [41:0]][$];
 int post_handles[bit [51:0]][$];
 bit fetch_error[int];
+bit fetch_ok[int];
 int fetch_count[int];
-longint last_issue[bit [51:0]][int];
 bit containable[bit [15:0]];
 
 // ends of interrupts
 int delivered;
 int posted;
 int merged;
+int reopened;
 int faulted;
 int contain_dropped;
 int log_dropped;
 int lost_by_reset;
-int either_way;
 longint latency_sum;
 int latency_count;
 int latency_max;
+int longest_wait;
+
+// entry changes of the random tests
+int rewrites;
+int rewrites_in_flight;
+int rewrites_kept;
 
 // postings, notifications and faults beyond the interrupts
 posting_t postings[16];
@@ -167,12 +178,23 @@ function automatic bit version_usable(version_t v, longint accepted, longint now
   return delivery ? v.retired >= now : v.retired > accepted;
 endfunction
 
-function automatic void outcomes_of(int id, longint now, bit delivery, output outcome_t list[$]);
-  track_t m;
+// an entry whose every read so far failed gives only TABLE_READ while its line fails
+function automatic bit never_read(int handle);
+  int mode;
+  mode = error_mode(table_base + 52'(16 * handle));
+  return fetch_error.exists(handle) && !fetch_ok.exists(handle) &&
+      (mode == LINE_ERROR || mode == LINE_ERROR_R || mode == LINE_DECERR);
+endfunction
+
+function automatic void outcomes_of_track(track_t m, longint now, bit delivery,
+                                          output outcome_t list[$]);
   list.delete();
-  m = msis[id];
   if (!m.decode.needs_entry) begin
     list.push_back(m.decode.early);
+    return;
+  end
+  if (never_read(int'(m.decode.handle))) begin
+    list.push_back(fault_outcome(CODE_TABLE_READ));
     return;
   end
   if (versions.exists(int'(m.decode.handle))) begin
@@ -185,8 +207,96 @@ function automatic void outcomes_of(int id, longint now, bit delivery, output ou
   if (fetch_error.exists(int'(m.decode.handle))) list.push_back(fault_outcome(CODE_TABLE_READ));
 endfunction
 
+function automatic void outcomes_of(int id, longint now, bit delivery, output outcome_t list[$]);
+  outcomes_of_track(msis[id], now, delivery, list);
+endfunction
+
+// A posted interrupt whose fault is dropped looks like one merged into a posting
+// of its word. Random traffic therefore keeps every interrupt either able to post
+// or able to fault, never both, across the entry values it may use.
+function automatic bit mixed_fate(outcome_t list[$]);
+  bit post;
+  bit fault;
+  post = 1'b0;
+  fault = 1'b0;
+  foreach (list[j]) begin
+    post |= list[j].kind == OUT_POST;
+    fault |= list[j].kind == OUT_FAULT;
+  end
+  return post && fault;
+endfunction
+
+function automatic bit fate_clear(track_t m, bit [127:0] value, bit with_value);
+  outcome_t list[$];
+  outcomes_of_track(m, cycle, 1'b0, list);
+  if (with_value && !never_read(int'(m.decode.handle)))
+    list.push_back(entry_outcome(value, m.rid));
+  return !mixed_fate(list);
+endfunction
+
+function automatic track_t track_now(int handle, bit [15:0] rid);
+  track_t m;
+  m.accepted = cycle;
+  m.rid = rid;
+  m.decode.needs_entry = 1'b1;
+  m.decode.handle = 17'(handle);
+  return m;
+endfunction
+
+// a device may send to the handle
+function automatic bit sender_clear(int handle, bit [15:0] rid);
+  return fate_clear(track_now(handle, rid), '0, 1'b0);
+endfunction
+
+// a posted interrupt on the handle is open or taken as merged
+function automatic bit posting_in_flight(int handle);
+  outcome_t list[$];
+  if (bucket.exists(handle))
+    foreach (bucket[handle][i]) begin
+      outcomes_of(bucket[handle][i], cycle, 1'b0, list);
+      foreach (list[j]) if (list[j].kind == OUT_POST) return 1'b1;
+    end
+  foreach (merges[id]) if (key_of(merges[id]) == handle) return 1'b1;
+  return 1'b0;
+endfunction
+
+// a handle below the limit with a posted interrupt in flight, or -1
+function automatic int posting_handle(int limit);
+  int found[$];
+  foreach (bucket[h]) if (h >= 0 && h < limit && posting_in_flight(h)) found.push_back(h);
+  foreach (merges[id])
+    if (key_of(merges[id]) >= 0 && key_of(merges[id]) < limit)
+      found.push_back(key_of(merges[id]));
+  if (found.size() == 0) return -1;
+  return found[$urandom % found.size()];
+endfunction
+
+// the entry may take the value with the interrupts sent, queued and merged on it
+function automatic bit rewrite_clear(int handle, bit [127:0] value);
+  msi_t queued[$];
+  queued = {msi_pending, msi_accepted};
+  if (bucket.exists(handle))
+    foreach (bucket[handle][i])
+      if (!fate_clear(msis[bucket[handle][i]], value, 1'b1)) return 1'b0;
+  foreach (merges[id])
+    if (key_of(merges[id]) == handle && !fate_clear(merges[id], value, 1'b1))
+      return 1'b0;
+  foreach (queued[i]) begin
+    decode_t d;
+    d = msi_decode(queued[i].addr, queued[i].data, compat_pass, table_size);
+    if (d.needs_entry && int'(d.handle) == handle &&
+        !fate_clear(track_now(handle, queued[i].rid), value, 1'b1))
+      return 1'b0;
+  end
+  return 1'b1;
+endfunction
+
 function automatic int key_of(track_t m);
   return m.decode.needs_entry ? int'(m.decode.handle) : NO_ENTRY;
+endfunction
+
+function automatic void note_wait(int id, longint now);
+  if (now - msis[id].accepted > longest_wait) longest_wait = int'(now - msis[id].accepted);
 endfunction
 
 function automatic void end_msi(int id, string how);
@@ -225,7 +335,7 @@ function automatic bit preferred(int id, bit only, int best, bit best_only);
 endfunction
 
 function automatic bit too_old(int id, longint now);
-  return now - msis[id].accepted > hang_bound;
+  return now - msis[id].accepted > wait_bound();
 endfunction
 
 // the interrupt a message belongs to; skip is left out
@@ -278,6 +388,24 @@ function automatic int find_message(message_t g, int skip, output bit stale);
   return best;
 endfunction
 
+function automatic int reopen_for_message(message_t g);
+  int best;
+  outcome_t list[$];
+  best = -1;
+  foreach (merges[id])
+    if (merges[id].accepted < g.cycle &&
+        g.cycle - merges[id].accepted <= wait_bound()) begin
+      outcomes_of_track(merges[id], g.cycle, 1'b1, list);
+      foreach (list[j])
+        if (list[j].kind == OUT_MESSAGE && list[j].dest == g.dest && list[j].vector == g.vector &&
+            list[j].mkind == g.kind &&
+            (best < 0 || merges[id].accepted > merges[best].accepted))
+          best = id;
+    end
+  if (best < 0) return -1;
+  return reopen(best, "a message");
+endfunction
+
 // remapped and passed-through messages
 function automatic void match_message(message_t g);
   int best;
@@ -300,6 +428,7 @@ function automatic void match_message(message_t g);
     return;
   end
   best = find_message(g, -1, stale);
+  if (best < 0 && reopen_for_message(g) >= 0) best = find_message(g, -1, stale);
   if (best < 0) begin
     if (stale)
       fail($sformatf("message dest %h vector %h kind %0d from an entry value invalidated before it",
@@ -317,12 +446,54 @@ function automatic void match_message(message_t g);
     if (latency > latency_max) latency_max = latency;
   end
   delivered++;
+  note_wait(best, g.cycle);
   by_message[best] = '{msis[best], g};
   if (by_message.size() > 512) by_message.delete(by_message_oldest());
   end_msi(best, $sformatf("message %h %h %0d", g.dest, g.vector, g.kind));
 endfunction
 
 // postings, matched to the oldest interrupt of each vector in the operand
+function automatic bit posts_to(track_t m, bit [51:0] word, int vector, longint now);
+  outcome_t list[$];
+  outcomes_of_track(m, now, 1'b0, list);
+  foreach (list[j])
+    if (list[j].kind == OUT_POST && list[j].word == word && list[j].vector == vector) return 1'b1;
+  return 1'b0;
+endfunction
+
+function automatic bit only_posts_to(track_t m, bit [51:0] word, int vector, longint now);
+  outcome_t list[$];
+  outcomes_of_track(m, now, 1'b0, list);
+  foreach (list[j])
+    if (!(list[j].kind == OUT_POST && list[j].word == word && list[j].vector == vector))
+      return 1'b0;
+  return 1'b1;
+endfunction
+
+// An interrupt taken as merged goes back to the open ones when a later outcome
+// needs it, because it may still have been in the pipeline when the store issued.
+function automatic int reopen(int id, string why);
+  msis[id] = merges[id];
+  bucket[key_of(msis[id])].push_back(id);
+  merges.delete(id);
+  merged--;
+  reopened++;
+  trace(key_of(msis[id]), $sformatf("interrupt %0d reopened for %s", id, why));
+  return id;
+endfunction
+
+function automatic int reopen_for_post(bit [51:0] word, int vector, longint now);
+  int best;
+  best = -1;
+  foreach (merges[id])
+    if (merges[id].accepted < now && now - merges[id].accepted <= wait_bound() &&
+        posts_to(merges[id], word, vector, now) &&
+        (best < 0 || merges[id].accepted > merges[best].accepted))
+      best = id;
+  if (best < 0) return -1;
+  return reopen(best, $sformatf("a posting at %h", word));
+endfunction
+
 function automatic void posting_issued(axi_event_t e);
   posting_t p;
   bit [63:0] operand;
@@ -336,7 +507,7 @@ function automatic void posting_issued(axi_event_t e);
     int vector;
     int best;
     bit best_only;
-    outcome_t list[$];
+    int ids[$];
     if (!operand[b]) continue;
     vector = int'(e.addr[4:3]) * 64 + b;
     best = -1;
@@ -344,30 +515,25 @@ function automatic void posting_issued(axi_event_t e);
     if (post_handles.exists(e.addr)) begin
       int keys[$];
       keys = post_handles[e.addr];
-      foreach (keys[k]) begin
-        int ids[$];
-        if (!bucket.exists(keys[k])) continue;
-        ids = bucket[keys[k]];
-        foreach (ids[i]) begin
-          int id;
-          bit fits;
-          bit only;
-          id = ids[i];
-          if (msis[id].accepted >= e.cycle || too_old(id, e.cycle)) continue;
-          outcomes_of(id, e.cycle, 1'b0, list);
-          fits = 1'b0;
-          only = 1'b1;
-          foreach (list[j])
-            if (list[j].kind == OUT_POST && list[j].word == e.addr && list[j].vector == vector)
-              fits = 1'b1;
-            else only = 1'b0;
-          if (fits && preferred(id, only, best, best_only)) begin
-            best = id;
-            best_only = only;
-          end
+      foreach (keys[k])
+        if (bucket.exists(keys[k])) begin
+          int list[$];
+          list = bucket[keys[k]];
+          foreach (list[i])
+            if (msis[list[i]].accepted < e.cycle && !too_old(list[i], e.cycle) &&
+                posts_to(msis[list[i]], e.addr, vector, e.cycle))
+              ids.push_back(list[i]);
         end
+    end
+    foreach (ids[i]) begin
+      bit only;
+      only = only_posts_to(msis[ids[i]], e.addr, vector, e.cycle);
+      if (preferred(ids[i], only, best, best_only)) begin
+        best = ids[i];
+        best_only = only;
       end
     end
+    if (best < 0) best = reopen_for_post(e.addr, vector, e.cycle);
     if (best < 0) begin
       fail($sformatf("AtomicStore at %h sets vector %0d that no interrupt waits for", e.addr,
                      vector));
@@ -375,9 +541,17 @@ function automatic void posting_issued(axi_event_t e);
     end
     p.rid = msis[best].rid;
     p.handle = msis[best].decode.handle[15:0];
-    last_issue[e.addr][vector] = e.cycle;
     posted++;
+    note_wait(best, e.cycle);
     end_msi(best, $sformatf("posting at %h", e.addr));
+
+    // every other waiting interrupt of the vector is merged into this posting
+    foreach (ids[i])
+      if (ids[i] != best) begin
+        merges[ids[i]] = msis[ids[i]];
+        merged++;
+        end_msi(ids[i], $sformatf("merged at %h", e.addr));
+      end
   end
   begin
     int d;
@@ -502,6 +676,26 @@ function automatic int find_fault(record_t r, bit with_info, longint now);
   return best;
 endfunction
 
+function automatic int reopen_for_fault(record_t r, longint now);
+  int best;
+  best = -1;
+  foreach (merges[id]) begin
+    track_t m;
+    bit only;
+    m = merges[id];
+    if (m.rid != r.rid || m.accepted >= now || now - m.accepted > wait_bound() ||
+        (record_handle_expected(r.code) ? m.decode.handle[15:0] : 16'h0) != r.handle)
+      continue;
+    msis[id] = m;
+    if (fault_possible(id, r.code, now, only) &&
+        (best < 0 || m.accepted > merges[best].accepted))
+      best = id;
+    msis.delete(id);
+  end
+  if (best < 0) return -1;
+  return reopen(best, $sformatf("a fault %0d", r.code));
+endfunction
+
 function automatic int swap_for_fault(record_t r, longint now);
   int ids[$];
   foreach (by_message[id]) begin
@@ -549,6 +743,7 @@ function automatic void record_written(axi_event_t e);
       int id;
       id = n == 0 ? find_fault(r, 1'b1, e.cycle) : -1;
       if (id < 0) id = find_fault(r, 1'b0, e.cycle);
+      if (id < 0 && reopen_for_fault(r, e.cycle) >= 0) id = find_fault(r, 1'b0, e.cycle);
       if (id < 0 && n == 0) id = swap_for_fault(r, e.cycle);
       if (id < 0) begin
         fail($sformatf("fault record code %0d rid %h handle %h info %h repeat %0d: only %0d faults",
@@ -556,6 +751,7 @@ function automatic void record_written(axi_event_t e);
         break;
       end
       faulted++;
+      note_wait(id, e.cycle);
       end_msi(id, $sformatf("fault %0d", r.code));
     end
     faults_in_records += count;
@@ -591,6 +787,7 @@ function automatic void fetch_seen(axi_event_t e);
   if (fetch_count.exists(h)) fetch_count[h]++;
   else fetch_count[h] = 1;
   if (e.error) fetch_error[h] = 1'b1;
+  else fetch_ok[h] = 1'b1;
   trace(h, $sformatf("fetch %s %h", e.error ? "error" : "read", e.data));
 endfunction
 
@@ -622,18 +819,6 @@ function automatic void process_events();
   while (messages.size() > 0) match_message(messages.pop_front());
 endfunction
 
-// a posted interrupt whose word and vector were posted after it arrived was merged
-function automatic bit merged_away(int id);
-  outcome_t list[$];
-  outcomes_of(id, cycle, 1'b0, list);
-  foreach (list[j])
-    if (list[j].kind == OUT_POST && last_issue.exists(list[j].word) &&
-        last_issue[list[j].word].exists(int'(list[j].vector)) &&
-        last_issue[list[j].word][int'(list[j].vector)] > msis[id].accepted)
-      return 1'b1;
-  return 1'b0;
-endfunction
-
 function automatic bit can_fault(int id);
   outcome_t list[$];
   outcomes_of(id, cycle, 1'b0, list);
@@ -643,21 +828,15 @@ endfunction
 
 function automatic void hang_check();
   int ids[$];
-  foreach (msis[id]) if (cycle - msis[id].accepted > hang_bound) ids.push_back(id);
-  foreach (ids[i]) begin
-    int id;
-    id = ids[i];
-    if (merged_away(id)) begin
-      merged++;
-      either_way += int'(can_fault(id));
-      end_msi(id, "merged");
-    end else if (!can_fault(id) && !containable.exists(msis[id].rid) &&
-                 !msis[id].hang_reported) begin
+  foreach (merges[id]) if (cycle - merges[id].accepted > wait_bound()) ids.push_back(id);
+  foreach (ids[i]) merges.delete(ids[i]);
+  foreach (msis[id])
+    if (cycle - msis[id].accepted > wait_bound() && !can_fault(id) &&
+        !containable.exists(msis[id].rid) && !msis[id].hang_reported) begin
       msis[id].hang_reported = 1'b1;
       fail($sformatf("interrupt rid %h addr %h data %h not ended %0d cycles after it was accepted",
                      msis[id].rid, msis[id].addr, msis[id].data, cycle - msis[id].accepted));
     end
-  end
 endfunction
 
 always @(negedge clk) begin
@@ -681,7 +860,8 @@ function automatic void board_reset();
   msg_handles.delete();
   post_handles.delete();
   fetch_error.delete();
-  last_issue.delete();
+  fetch_ok.delete();
+  merges.delete();
   containable.delete();
   forbidden.delete();
   compat_pass = 1'b0;

@@ -179,6 +179,48 @@ task automatic invalidate(bit [127:0] c, bit store = 1'b1, bit interrupt = 1'b0)
   cmd_wait();
 endtask
 
+// descriptors that random entries may name
+int live_descriptors[$];
+int descriptor_moves;
+
+// Every entry naming a live descriptor moves to a new one, and the old one is
+// freed after the completion wait, so that any later atomic to it fails.
+task automatic move_descriptor(int slot);
+  int from;
+  int to;
+  bit [51:0] old_base;
+  bit [51:0] new_base;
+  from = live_descriptors[slot];
+  old_base = harness.cpu.desc_base[from];
+  new_base = DESC_AT + 52'(64 * harness.cpu.desc_base.size());
+  to = harness.cpu.add_descriptor(new_base, 8'($urandom), harness.cpu.desc_urgent[from]);
+  foreach (versions[h]) begin
+    bit [127:0] e;
+    e = versions[h][versions[h].size() - 1].value;
+    if (e[0] && e[1] && entry_descriptor(e) == old_base) begin
+      e[115:70] = new_base[51:6];
+      rewrites++;
+      rewrites_in_flight += int'(posting_in_flight(h));
+      set_entry(h, e);
+    end
+  end
+  live_descriptors[slot] = to;
+  invalidate(cmd_invalidate_all(), 1'b1, 1'b0);
+  for (int k = 0; k < 4; k++) set_error(old_base + 52'(16 * k), LINE_ERROR);
+  descriptor_moves++;
+endtask
+
+// a handle below the limit with a posting in flight, waited for up to the timeout
+task automatic busy_handle(int limit, int timeout, output int handle);
+  longint start;
+  start = cycle;
+  handle = posting_handle(limit);
+  while (handle < 0 && cycle - start < timeout) begin
+    @(posedge clk);
+    handle = posting_handle(limit);
+  end
+endtask
+
 // the end of a phase: every interrupt is accounted for
 task automatic drain(int quiet = 0, int timeout = 400000);
   longint start;
@@ -243,12 +285,6 @@ task automatic settle(string what);
     bit f;
     bit c;
     id = ids[i];
-    if (merged_away(id)) begin
-      merged++;
-      either_way += int'(can_fault(id));
-      end_msi(id, "merged");
-      continue;
-    end
     f = can_fault(id);
     c = containable.exists(msis[id].rid);
     if (!f && !c)
@@ -258,22 +294,19 @@ task automatic settle(string what);
     can_log += int'(f);
     can_contain += int'(c);
   end
-  // a posted interrupt that could also have faulted, and was taken as merged, may
-  // instead be one more drop
   extra_left = extras.size();
   begin
     int grown;
     int counted;
     grown = int'(drops) - drops_base + int'(contain_drops) - contain_drops_base;
     counted = left + extra_left + records_failed;
-    if (grown < counted || grown > counted + either_way)
+    if (grown != counted)
       fail($sformatf({"%s: LOG_DROPS grew by %0d and CONTAIN_DROPS by %0d, for %0d interrupts ",
-                      "not otherwise ended (%0d more that may have merged), %0d other faults not ",
-                      "logged and %0d failed record writes"}, what, int'(drops) - drops_base,
-                     int'(contain_drops) - contain_drops_base, left, either_way, extra_left,
-                     records_failed));
+                      "not otherwise ended, %0d other faults not logged and %0d failed record ",
+                      "writes"}, what, int'(drops) - drops_base,
+                     int'(contain_drops) - contain_drops_base, left, extra_left, records_failed));
     else if (int'(contain_drops) - contain_drops_base > can_contain ||
-             int'(drops) - drops_base - extra_left - records_failed > can_log + either_way)
+             int'(drops) - drops_base - extra_left - records_failed > can_log)
       fail($sformatf("%s: %0d log drops and %0d contain drops for %0d and %0d candidates", what,
                      int'(drops) - drops_base - extra_left - records_failed,
                      int'(contain_drops) - contain_drops_base, can_log, can_contain));
@@ -300,12 +333,12 @@ task automatic settle(string what);
   end
   drops_base = int'(drops);
   contain_drops_base = int'(contain_drops);
-  if (either_way > 0)
-    $display("%s: %0d merged interrupts could also have faulted", what, either_way);
   records_failed = 0;
-  either_way = 0;
+  merges.delete();
   $display("%s: delivered %0d posted %0d merged %0d faulted %0d log drops %0d contain drops %0d",
            what, delivered, posted, merged, faulted, log_dropped, contain_dropped);
+  $display("%s: %0d merges taken back, longest wait %0d cycles, bound %0d", what, reopened,
+           longest_wait, wait_bound());
 endtask
 
 // register pokes that tests share

@@ -901,13 +901,15 @@ task automatic test_random();
   handles = 300;
   devices = 40;
   for (int d = 0; d < devices; d++) rids.push_back(16'h2000 + 16'($urandom % 2048));
+  live_descriptors.delete();
   for (int d = 0; d < descriptors; d++)
-    void'(harness.cpu.add_descriptor(descriptor_at(d), 8'($urandom), d % 3 == 0));
+    live_descriptors.push_back(harness.cpu.add_descriptor(descriptor_at(d), 8'($urandom),
+                                                          d % 3 == 0));
   harness.cpu.sn_per_mille = 2;
   harness.cpu.migrate_per_mille = 1;
 
   // entries: mostly good, some faulting
-  for (int h = 0; h < handles; h++) set_entry(h, random_entry(h, rids, descriptors));
+  for (int h = 0; h < handles; h++) set_entry(h, random_entry(h, rids));
   set_error(table_base + 16 * 7, LINE_ERROR);
   set_error(descriptor_at(descriptors - 1) + 8, LINE_ERROR);
   count = 3000;
@@ -921,7 +923,10 @@ task automatic test_random();
         h = int'($urandom % (handles + 8));
         rid = rids[$urandom % rids.size()];
         if (versions.exists(h) && chance(85)) rid = owner_of(versions[h][$].value, rid);
+        if (!sender_clear(h, rid) && versions.exists(h))
+          rid = owner_of(versions[h][$].value, rid);
         if (chance(3)) send(rid, msi_compat_addr(8'($urandom)), $urandom);
+        else if (!sender_clear(h, rid)) continue;
         else if (chance(5)) send(rid, msi_remap_addr(16'(h / 2), 1'b1), 32'(h - h / 2));
         else send_handle(rid, h);
         if (chance(5)) wait_sent();
@@ -936,10 +941,19 @@ task automatic test_random();
         int c;
         wait_cycles(urange(200, 3000));
         if (stop) break;
+        if (chance(15)) begin
+          move_descriptor(int'($urandom % live_descriptors.size()));
+          continue;
+        end
         c = urange(0, 3);
         h = int'($urandom % handles);
+        if (chance(60)) begin
+          int busy;
+          busy_handle(handles, 400, busy);
+          if (busy >= 0) h = busy;
+        end
         h = h & ~((1 << c) - 1);
-        for (int k = 0; k < (1 << c); k++) set_entry(h + k, random_entry(h + k, rids, descriptors));
+        for (int k = 0; k < (1 << c); k++) random_rewrite(h + k, rids);
         case ($urandom % 4)
           0: invalidate(cmd_invalidate_entries(c, 16'(h)), 1'b1, 1'b0);
           1: invalidate(cmd_invalidate_all(), 1'b0, 1'b1);
@@ -964,10 +978,28 @@ task automatic test_random();
   harness.cpu.sn_per_mille = 0;
   harness.cpu.migrate_per_mille = 0;
   reconcile("random");
+  $display("random: %0d entries rewritten, %0d with postings in flight, %0d kept",
+           rewrites, rewrites_in_flight, rewrites_kept);
+  $display("random: %0d descriptors moved", descriptor_moves);
   $display("random: cpu consumed %0d, notifications %0d, SN changes %0d, migrations %0d",
            harness.cpu.consumed, harness.cpu.notifications, harness.cpu.sn_changes,
            harness.cpu.migrations);
 endtask
+
+// a few draws for a value that keeps the entry's interrupts in flight clear
+function automatic void random_rewrite(int h, bit [15:0] rids[$]);
+  for (int tries = 0; tries < 8; tries++) begin
+    bit [127:0] value;
+    value = random_entry(h, rids);
+    if (rewrite_clear(h, value)) begin
+      rewrites++;
+      rewrites_in_flight += int'(posting_in_flight(h));
+      set_entry(h, value);
+      return;
+    end
+  end
+  rewrites_kept++;
+endfunction
 
 // a requester the entry admits, any function of the device under SQ 1
 function automatic bit [15:0] owner_of(bit [127:0] e, bit [15:0] other);
@@ -976,7 +1008,7 @@ function automatic bit [15:0] owner_of(bit [127:0] e, bit [15:0] other);
   return e[31:16];
 endfunction
 
-function automatic bit [127:0] random_entry(int h, bit [15:0] rids[$], int descriptors);
+function automatic bit [127:0] random_entry(int h, bit [15:0] rids[$]);
   bit [15:0] sid;
   int pick;
   sid = rids[$urandom % rids.size()];
@@ -986,8 +1018,9 @@ function automatic bit [127:0] random_entry(int h, bit [15:0] rids[$], int descr
                        REMAP_DEST | 32'(h << 8) | 32'($urandom % 256));
   if (pick < 85) begin
     int d;
-    d = int'($urandom % descriptors);
-    return posted_entry(1'b1, urange(0, 2), sid, 8'($urandom), d % 3 == 0, descriptor_at(d));
+    d = live_descriptors[$urandom % live_descriptors.size()];
+    return posted_entry(1'b1, urange(0, 2), sid, 8'($urandom), harness.cpu.desc_urgent[d] == 1,
+                        harness.cpu.desc_base[d]);
   end
   if (pick < 92) return remap_entry(1'b0, 0, sid, 8'($urandom), 2'd0, 32'($urandom));
   if (pick < 96) return remap_to(h, sid, 3);
