@@ -494,19 +494,74 @@ endtask
 task automatic test_remap_throughput_64();
   bit [15:0] rids[$];
   real rate;
-  real crowded;
   int_stall_percent = 0;
   msi_gap_percent = 0;
   bring_up(9);
   for (int k = 0; k < 64; k++) rids.push_back(peer_rid(k));
   remap_burst(0, rids, rate, "remapped hits");
-
-  // handle k for requester 0x0D00 + k, not part of the figure
-  rids.delete();
-  for (int k = 0; k < 64; k++) rids.push_back(16'h0D00 + 16'(k));
-  remap_burst(256, rids, crowded, "handles numbered as the requesters");
-  $display("handles numbered as the requesters: %0.4f per cycle", crowded);
   report("remap_throughput_64", rate, "per_cycle");
+endtask
+
+// remapped hits, round robin over the devices, each device walking its own handles
+task automatic remap_runs(bit [15:0] rids[$], int handles[$][$], output real rate,
+                          input string what);
+  int count;
+  int start;
+  longint first;
+  longint last;
+  invalidate(cmd_invalidate_all());
+  foreach (handles[k])
+    foreach (handles[k][j]) set_entry(handles[k][j], remap_to(handles[k][j], rids[k]));
+  foreach (handles[k])
+    foreach (handles[k][j]) send_handle(rids[k], handles[k][j]);
+  reconcile({what, ", warm"});
+  count = 64 * 60;
+  start = delivered_seen.size();
+  for (int i = 0; i < count; i++) begin
+    int k;
+    k = i % 64;
+    send_handle(rids[k], handles[k][(i / 64) % handles[k].size()]);
+  end
+  reconcile(what);
+  check_equal({what, ": messages"}, delivered_seen.size() - start, count);
+  first = delivered_seen[start].cycle;
+  last = delivered_seen[delivered_seen.size() - 1].cycle;
+  rate = real'(count) / real'(last - first + 1);
+  $display("%s: %0d messages in %0d cycles, %0.4f per cycle", what, count, last - first + 1, rate);
+endtask
+
+// Handle k belongs to requester 0x0D00 + k, so handle bits follow the RID's
+// function bits, first on one bus, then with the devices spread over eight
+// buses, then with each device owning four handles 64 apart.
+task automatic test_remap_throughput_rid_handles();
+  bit [15:0] rids[$];
+  int handles[$][$];
+  real rate;
+  real worst;
+  int_stall_percent = 0;
+  msi_gap_percent = 0;
+  bring_up(9);
+  worst = 1.0;
+
+  for (int k = 0; k < 64; k++) begin
+    rids.push_back(16'h0D00 + 16'(k));
+    handles[k] = '{256 + k};
+  end
+  remap_runs(rids, handles, rate, "handles numbered as the requesters");
+  if (rate < worst) worst = rate;
+
+  for (int k = 0; k < 64; k++) rids[k] = 16'h0D00 + 16'(k) + 16'((k / 8) << 8);
+  remap_runs(rids, handles, rate, "requesters on eight buses");
+  if (rate < worst) worst = rate;
+
+  for (int k = 0; k < 64; k++) handles[k] = '{k, k + 64, k + 128, k + 192};
+  remap_runs(rids, handles, rate, "four handles per requester, 64 apart");
+  if (rate < worst) worst = rate;
+
+  report("remap_throughput_rid_handles", worst, "per_cycle");
+  if (worst < 0.95)
+    fail($sformatf("remapped throughput %0.4f per cycle with handles following the RID, below 0.95",
+                   worst));
 endtask
 
 // hit latency, one at a time

@@ -207,6 +207,12 @@ module tb_irm_sys;
   end
 
   initial begin
+    wait (chosen == 30);
+    test_remap_throughput_rid_handles();
+    test_over = 1'b1;
+  end
+
+  initial begin
     names = '{"fill_replay_invalidate", "invalidation_between_read_and_fill", "inv_race_fill",
               "inv_race_replay", "inv_race_all", "table_read_error_coalesced",
               "post_words_slow_load", "post_load_error_other_word", "atomic_error_pending",
@@ -216,7 +222,8 @@ module tb_irm_sys;
               "storm_other_device", "contain_cycling", "contain_below_threshold", "reset_alone",
               "reset_mid_traffic_first_cycle", "reset_contained_device", "remap_throughput_64",
               "hit_latency", "post_throughput_64", "isolation_fault_single",
-              "isolation_fault_cycling", "posted_storm_isolation", "random"};
+              "isolation_fault_cycling", "posted_storm_isolation", "random",
+              "remap_throughput_rid_handles"};
     rst_n = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "fill_replay_invalidate";
     if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = 3_000_000;
