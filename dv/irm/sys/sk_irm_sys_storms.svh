@@ -512,8 +512,10 @@ task automatic remap_runs(bit [15:0] rids[$], int handles[$][$], output real rat
   invalidate(cmd_invalidate_all());
   foreach (handles[k])
     foreach (handles[k][j]) set_entry(handles[k][j], remap_to(handles[k][j], rids[k]));
-  foreach (handles[k])
-    foreach (handles[k][j]) send_handle(rids[k], handles[k][j]);
+  for (int j = 0; j < handles[0].size(); j++) begin
+    foreach (handles[k]) send_handle(rids[k], handles[k][j]);
+    drain();
+  end
   reconcile({what, ", warm"});
   count = 64 * 60;
   start = delivered_seen.size();
