@@ -216,6 +216,7 @@ task automatic test_contain_cycling();
   bring_up(15);
   peers_setup();
   set_entry(40, remap_to(40, ATTACK_RID));
+  invalidate(cmd_invalidate_entries(0, 16'd40));
   reg_write(REG_CONTAIN_CTRL, 32'h1000_0008);
 
   // one CONTAINED record
