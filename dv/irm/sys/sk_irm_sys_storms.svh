@@ -567,26 +567,28 @@ task automatic test_remap_throughput_rid_handles();
                    worst));
 endtask
 
-// hit latency, one at a time
+// hit latency, one at a time; one aligned block of 64 handles fits the cache
 task automatic test_hit_latency();
   int worst;
   int best;
   int_stall_percent = 0;
   msi_gap_percent = 0;
   bring_up(9);
-  for (int k = 0; k < 64; k++) set_entry(k * 5, remap_to(k * 5, peer_rid(k), k % 3, k % 3));
-  for (int k = 0; k < 64; k++) send_handle(peer_rid(k), k * 5);
+  for (int k = 0; k < 64; k++) set_entry(64 + k, remap_to(64 + k, peer_rid(k), k % 3, k % 3));
+  for (int k = 0; k < 64; k++) send_handle(peer_rid(k), 64 + k);
   reconcile("warm");
   worst = 0;
   best = 1000;
   for (int k = 0; k < 64; k++) begin
     longint shake;
     int latency;
-    send_handle(peer_rid(k), k * 5);
+    send_handle(peer_rid(k), 64 + k);
     do @(posedge clk); while (!(harness.s_msi_valid && harness.s_msi_ready));
     shake = cycle;
     do @(posedge clk); while (!harness.m_int_valid && cycle - shake < 100);
     latency = int'(cycle - shake);
+    if (fetches_of(64 + k, shake) != 0)
+      fail($sformatf("handle %0d read again after the warm-up, so no hit was measured", 64 + k));
     if (latency > worst) worst = latency;
     if (latency < best) best = latency;
     drain(20);
