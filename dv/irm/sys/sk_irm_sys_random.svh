@@ -195,7 +195,7 @@ task automatic test_random();
         set_error(harness.cpu.desc_base[d] + 52'(16 * line),
                   chance(50) ? LINE_ERROR : LINE_ERROR_B);
         errors_made++;
-        int_stall_percent = urange(0, 60);
+        int_stall_percent = chance(50) ? 0 : urange(1, 60);
         wait_cycles(urange(100, 600));
         if (d inside {live_descriptors})
           set_error(harness.cpu.desc_base[d] + 52'(16 * line), LINE_OK);

@@ -609,7 +609,6 @@ task automatic test_post_throughput_64();
   int_stall_percent = 0;
   msi_gap_percent = 0;
   mem_stall_percent = 0;
-  hang_bound = 8000;
   bring_up(9);
   timing_default(100, 100);
   for (int d = 0; d < 64; d++) begin

@@ -15,6 +15,7 @@ typedef struct {
   bit [31:0] data;
   decode_t decode;
   bit hang_reported;
+  int ahead;
 } track_t;
 
 typedef struct {
@@ -38,6 +39,7 @@ typedef struct {
   bit [15:0] rid;
   bit [15:0] handle;
   longint issued;
+  int members[$];
 } posting_t;
 
 typedef struct {
@@ -57,13 +59,114 @@ bit [9:0] own_vector;
 bit own_enable;
 int own_messages;
 int own_exact = -1;
-// one table read and four atomics (the word's posting ahead and its own) at the
-// longest memory latency, with room for the delivery and log queues
+// Interrupts that see a refused m_int presentation have no bound in the
+// specification, and are held to this one.
 int hang_bound = 5 * (300 + 40) + 500;
 
-function automatic int wait_bound();
-  return hang_bound;
+// completion bound, with L and A measured at the memory port over the run
+int bound_latency;
+int bound_wait;
+longint int_refused = -1;
+longint port_start[32];
+int port_left[32];
+int channel_wait[3];
+longint accepted_at[$];
+longint cmd_reads[$];
+
+typedef struct {
+  longint accepted;
+  longint ended;
+  int others;
+  int commands;
+} finish_t;
+
+finish_t finished[int];
+int bound_skipped;
+
+function automatic longint completion_bound(int others, int commands);
+  longint l;
+  longint r;
+  l = bound_latency;
+  r = bound_wait + 2;
+  return 7 * l + 200 * r + 200 + others * ((3 * l + 7) / 8 + 11 * r + 30) +
+      commands * (2 * l + 16 * r + 30);
 endfunction
+
+// interrupts accepted after this one and before the cycle
+function automatic int accepted_after(int id, longint limit);
+  int low;
+  int high;
+  low = id + 1;
+  high = accepted_at.size();
+  while (low < high) begin
+    int middle;
+    middle = (low + high) / 2;
+    if (accepted_at[middle] < limit) low = middle + 1;
+    else high = middle;
+  end
+  return low - id - 1;
+endfunction
+
+// commands read in the interval, and one more for a command in progress at its start
+function automatic int commands_during(longint from, longint limit);
+  int n;
+  n = 0;
+  for (int i = cmd_reads.size() - 1; i >= 0; i--)
+    if (cmd_reads[i] <= from) return n + 1;
+    else if (cmd_reads[i] < limit) n++;
+  return n;
+endfunction
+
+function automatic longint allowed(int id, track_t m, longint now);
+  if (int_refused >= m.accepted) return hang_bound;
+  return completion_bound(m.ahead + accepted_after(id, now), commands_during(m.accepted, now));
+endfunction
+
+function automatic bit past_bound(int id, track_t m, longint now);
+  return now - m.accepted > allowed(id, m, now);
+endfunction
+
+// the end of an interrupt, checked against the bound at the end of the phase
+function automatic void finish(int id, track_t m, longint ended);
+  if (int_refused >= m.accepted) begin
+    bound_skipped++;
+    return;
+  end
+  finished[id] = '{m.accepted, ended, m.ahead + accepted_after(id, ended),
+                   commands_during(m.accepted, ended)};
+endfunction
+
+function automatic void port_done(int id);
+  port_left[id]--;
+  if (port_left[id] == 0 && cycle - port_start[id] > bound_latency)
+    bound_latency = int'(cycle - port_start[id]);
+endfunction
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    foreach (port_left[i]) port_left[i] = 0;
+    foreach (channel_wait[i]) channel_wait[i] = 0;
+  end else begin
+    if (harness.m_int_valid && !harness.m_int_ready) int_refused = cycle;
+    channel_wait[0] = harness.m_axi_awvalid && !harness.m_axi_awready ? channel_wait[0] + 1 : 0;
+    channel_wait[1] = harness.m_axi_wvalid && !harness.m_axi_wready ? channel_wait[1] + 1 : 0;
+    channel_wait[2] = harness.m_axi_arvalid && !harness.m_axi_arready ? channel_wait[2] + 1 : 0;
+    foreach (channel_wait[i]) if (channel_wait[i] > bound_wait) bound_wait = channel_wait[i];
+    if (harness.m_axi_bvalid && harness.m_axi_bready && port_left[harness.m_axi_bid] > 0)
+      port_done(int'(harness.m_axi_bid));
+    if (harness.m_axi_rvalid && harness.m_axi_rready && port_left[harness.m_axi_rid] > 0)
+      port_done(int'(harness.m_axi_rid));
+    if (harness.m_axi_arvalid && harness.m_axi_arready) begin
+      port_start[harness.m_axi_arid] = cycle;
+      port_left[harness.m_axi_arid] = 1;
+      if (harness.m_axi_arid == ID_CMD) cmd_reads.push_back(cycle);
+    end
+    if (harness.m_axi_awvalid && harness.m_axi_awready) begin
+      port_start[harness.m_axi_awid] = cycle;
+      port_left[harness.m_axi_awid] = harness.m_axi_awatop == ATOP_LOAD_SET ? 2 : 1;
+    end
+  end
+end
 
 // entry values and interrupts in flight
 version_t versions[int][$];
@@ -90,7 +193,6 @@ int lost_by_reset;
 longint latency_sum;
 int latency_count;
 int latency_max;
-int longest_wait;
 
 // entry changes of the random tests
 int rewrites;
@@ -99,6 +201,7 @@ int rewrites_kept;
 
 // postings, notifications and faults beyond the interrupts
 posting_t postings[16];
+track_t in_posting[int];
 notice_t notices[$];
 extra_t extras[$];
 bit [63:0] posted_bits[bit [51:0]];
@@ -295,10 +398,6 @@ function automatic int key_of(track_t m);
   return m.decode.needs_entry ? int'(m.decode.handle) : NO_ENTRY;
 endfunction
 
-function automatic void note_wait(int id, longint now);
-  if (now - msis[id].accepted > longest_wait) longest_wait = int'(now - msis[id].accepted);
-endfunction
-
 function automatic void end_msi(int id, string how);
   int key;
   key = key_of(msis[id]);
@@ -319,6 +418,9 @@ function automatic void accept_msi(msi_t a);
   m.data = a.data;
   m.decode = msi_decode(a.addr, a.data, compat_pass, table_size);
   m.hang_reported = 1'b0;
+  m.ahead = msis.size() + in_posting.size();
+  foreach (merges[id]) if (!in_posting.exists(id)) m.ahead++;
+  accepted_at.push_back(a.cycle);
   msis[next_msi] = m;
   trace(key_of(m), $sformatf("interrupt %0d rid %h addr %h data %h accepted", next_msi, m.rid,
                              m.addr, m.data));
@@ -334,8 +436,18 @@ function automatic bit preferred(int id, bit only, int best, bit best_only);
   return id < best;
 endfunction
 
+// set while looking for an outcome that came after its interrupt's bound
+bit unbounded;
+
 function automatic bit too_old(int id, longint now);
-  return now - msis[id].accepted > wait_bound();
+  return !unbounded && past_bound(id, msis[id], now);
+endfunction
+
+function automatic string late(int id, longint now);
+  if (id < 0) return "";
+  return $sformatf({", which fits rid %h addr %h data %h accepted at %0d, past its bound of ",
+                    "%0d cycles"}, msis[id].rid, msis[id].addr, msis[id].data, msis[id].accepted,
+                   allowed(id, msis[id], now));
 endfunction
 
 // the interrupt a message belongs to; skip is left out
@@ -393,8 +505,7 @@ function automatic int reopen_for_message(message_t g);
   outcome_t list[$];
   best = -1;
   foreach (merges[id])
-    if (merges[id].accepted < g.cycle &&
-        g.cycle - merges[id].accepted <= wait_bound()) begin
+    if (merges[id].accepted < g.cycle && !past_bound(id, merges[id], g.cycle)) begin
       outcomes_of_track(merges[id], g.cycle, 1'b1, list);
       foreach (list[j])
         if (list[j].kind == OUT_MESSAGE && list[j].dest == g.dest && list[j].vector == g.vector &&
@@ -433,9 +544,13 @@ function automatic void match_message(message_t g);
     if (stale)
       fail($sformatf("message dest %h vector %h kind %0d from an entry value invalidated before it",
                      g.dest, g.vector, g.kind));
-    else
-      fail($sformatf("message dest %h vector %h kind %0d that no interrupt asked for", g.dest,
-                     g.vector, g.kind));
+    else begin
+      unbounded = 1'b1;
+      best = find_message(g, -1, stale);
+      unbounded = 1'b0;
+      fail($sformatf("message dest %h vector %h kind %0d that no interrupt asked for%s", g.dest,
+                     g.vector, g.kind, late(best, g.cycle)));
+    end
     return;
   end
   begin
@@ -446,7 +561,7 @@ function automatic void match_message(message_t g);
     if (latency > latency_max) latency_max = latency;
   end
   delivered++;
-  note_wait(best, g.cycle);
+  finish(best, msis[best], g.cycle);
   by_message[best] = '{msis[best], g};
   if (by_message.size() > 512) by_message.delete(by_message_oldest());
   end_msi(best, $sformatf("message %h %h %0d", g.dest, g.vector, g.kind));
@@ -473,6 +588,7 @@ endfunction
 // An interrupt taken as merged goes back to the open ones when a later outcome
 // needs it, because it may still have been in the pipeline when the store issued.
 function automatic int reopen(int id, string why);
+  in_posting.delete(id);
   msis[id] = merges[id];
   bucket[key_of(msis[id])].push_back(id);
   merges.delete(id);
@@ -486,12 +602,28 @@ function automatic int reopen_for_post(bit [51:0] word, int vector, longint now)
   int best;
   best = -1;
   foreach (merges[id])
-    if (merges[id].accepted < now && now - merges[id].accepted <= wait_bound() &&
+    if (merges[id].accepted < now && !past_bound(id, merges[id], now) &&
         posts_to(merges[id], word, vector, now) &&
         (best < 0 || merges[id].accepted > merges[best].accepted))
       best = id;
   if (best < 0) return -1;
   return reopen(best, $sformatf("a posting at %h", word));
+endfunction
+
+// open interrupts the vector of a posting may belong to
+function automatic void post_candidates(bit [51:0] word, int vector, longint now,
+                                        output int ids[$]);
+  ids.delete();
+  if (!post_handles.exists(word)) return;
+  foreach (post_handles[word][k])
+    if (bucket.exists(post_handles[word][k])) begin
+      int list[$];
+      list = bucket[post_handles[word][k]];
+      foreach (list[i])
+        if (msis[list[i]].accepted < now && !too_old(list[i], now) &&
+            posts_to(msis[list[i]], word, vector, now))
+          ids.push_back(list[i]);
+    end
 endfunction
 
 function automatic void posting_issued(axi_event_t e);
@@ -501,7 +633,13 @@ function automatic void posting_issued(axi_event_t e);
   if (forbidden.exists(e.addr[51:6]))
     fail($sformatf("AtomicStore at %h after a completion wait retired every entry naming it",
                    e.addr));
-  p = '{e.addr, operand, -1, 16'h0, 16'h0, e.cycle};
+  p.word = e.addr;
+  p.operand = operand;
+  p.urgent = -1;
+  p.rid = 16'h0;
+  p.handle = 16'h0;
+  p.issued = e.cycle;
+  p.members.delete();
   store_operands[e.addr].push_back(operand);
   for (int b = 0; b < 64; b++) begin
     int vector;
@@ -512,19 +650,7 @@ function automatic void posting_issued(axi_event_t e);
     vector = int'(e.addr[4:3]) * 64 + b;
     best = -1;
     best_only = 1'b0;
-    if (post_handles.exists(e.addr)) begin
-      int keys[$];
-      keys = post_handles[e.addr];
-      foreach (keys[k])
-        if (bucket.exists(keys[k])) begin
-          int list[$];
-          list = bucket[keys[k]];
-          foreach (list[i])
-            if (msis[list[i]].accepted < e.cycle && !too_old(list[i], e.cycle) &&
-                posts_to(msis[list[i]], e.addr, vector, e.cycle))
-              ids.push_back(list[i]);
-        end
-    end
+    post_candidates(e.addr, vector, e.cycle, ids);
     foreach (ids[i]) begin
       bit only;
       only = only_posts_to(msis[ids[i]], e.addr, vector, e.cycle);
@@ -535,20 +661,27 @@ function automatic void posting_issued(axi_event_t e);
     end
     if (best < 0) best = reopen_for_post(e.addr, vector, e.cycle);
     if (best < 0) begin
-      fail($sformatf("AtomicStore at %h sets vector %0d that no interrupt waits for", e.addr,
-                     vector));
+      int past[$];
+      unbounded = 1'b1;
+      post_candidates(e.addr, vector, e.cycle, past);
+      unbounded = 1'b0;
+      fail($sformatf("AtomicStore at %h sets vector %0d that no interrupt waits for%s", e.addr,
+                     vector, late(past.size() > 0 ? past[0] : -1, e.cycle)));
       continue;
     end
     p.rid = msis[best].rid;
     p.handle = msis[best].decode.handle[15:0];
     posted++;
-    note_wait(best, e.cycle);
+    p.members.push_back(best);
+    in_posting[best] = msis[best];
     end_msi(best, $sformatf("posting at %h", e.addr));
 
     // every other waiting interrupt of the vector is merged into this posting
     foreach (ids[i])
       if (ids[i] != best) begin
         merges[ids[i]] = msis[ids[i]];
+        p.members.push_back(ids[i]);
+        in_posting[ids[i]] = msis[ids[i]];
         merged++;
         end_msi(ids[i], $sformatf("merged at %h", e.addr));
       end
@@ -562,6 +695,18 @@ function automatic void posting_issued(axi_event_t e);
   postings[e.id] = p;
 endfunction
 
+// a posting ends its interrupts and those merged into it
+function automatic void posting_ended(int engine, longint ended);
+  foreach (postings[engine].members[i]) begin
+    int id;
+    id = postings[engine].members[i];
+    if (!in_posting.exists(id)) continue;
+    finish(id, in_posting[id], ended);
+    in_posting.delete(id);
+  end
+  postings[engine].members.delete();
+endfunction
+
 function automatic void posting_failed(int id, bit [51:0] addr);
   postings_failed++;
   extras.push_back('{CODE_DESC_ACCESS, postings[id].rid, int'(postings[id].handle), 64'(addr)});
@@ -571,6 +716,7 @@ function automatic void posting_loaded(axi_event_t e);
   bit [63:0] old;
   posting_t p;
   p = postings[e.id];
+  posting_ended(e.id, e.cycle);
   if (e.error) begin
     posting_failed(e.id, e.addr);
     return;
@@ -664,7 +810,7 @@ function automatic int find_fault(record_t r, bit with_info, longint now);
         track_t m;
         id = ids[i];
         m = msis[id];
-        if (m.rid != r.rid) continue;
+        if (m.rid != r.rid || (int_refused < m.accepted && too_old(id, now))) continue;
         if ((record_handle_expected(r.code) ? m.decode.handle[15:0] : 16'h0) != r.handle) continue;
         if (with_info && r.info != msi_info(m.addr, m.data)) continue;
         if (fault_possible(id, r.code, now, only) && preferred(id, only, best, best_only)) begin
@@ -683,7 +829,7 @@ function automatic int reopen_for_fault(record_t r, longint now);
     track_t m;
     bit only;
     m = merges[id];
-    if (m.rid != r.rid || m.accepted >= now || now - m.accepted > wait_bound() ||
+    if (m.rid != r.rid || m.accepted >= now || past_bound(id, m, now) ||
         (record_handle_expected(r.code) ? m.decode.handle[15:0] : 16'h0) != r.handle)
       continue;
     msis[id] = m;
@@ -718,6 +864,7 @@ function automatic int swap_for_fault(record_t r, longint now);
       if (other >= 0) begin
         trace(key_of(msis[id]), $sformatf("interrupt %0d takes the message of %0d", other, id));
         by_message[other] = '{msis[other], by_message[id].message};
+        finish(other, msis[other], by_message[id].message.cycle);
         by_message.delete(id);
         end_msi(other, "message, swapped");
         return id;
@@ -746,12 +893,16 @@ function automatic void record_written(axi_event_t e);
       if (id < 0 && reopen_for_fault(r, e.cycle) >= 0) id = find_fault(r, 1'b0, e.cycle);
       if (id < 0 && n == 0) id = swap_for_fault(r, e.cycle);
       if (id < 0) begin
-        fail($sformatf("fault record code %0d rid %h handle %h info %h repeat %0d: only %0d faults",
-                       r.code, r.rid, r.handle, r.info, r.repeats, n));
+        unbounded = 1'b1;
+        id = find_fault(r, 1'b0, e.cycle);
+        unbounded = 1'b0;
+        fail($sformatf({"fault record code %0d rid %h handle %h info %h repeat %0d: only %0d ",
+                        "faults%s"}, r.code, r.rid, r.handle, r.info, r.repeats, n,
+                       late(id, e.cycle)));
         break;
       end
       faulted++;
-      note_wait(id, e.cycle);
+      finish(id, msis[id], e.cycle);
       end_msi(id, $sformatf("fault %0d", r.code));
     end
     faults_in_records += count;
@@ -802,8 +953,10 @@ function automatic void process_events();
       AXI_LOG_WRITE: record_written(e);
       AXI_STORE_ISSUE: posting_issued(e);
       AXI_STORE_DONE: begin
-        if (e.error) posting_failed(e.id, e.addr);
-        else begin
+        if (e.error) begin
+          posting_ended(e.id, e.cycle);
+          posting_failed(e.id, e.addr);
+        end else begin
           if (!posted_bits.exists(e.addr)) posted_bits[e.addr] = 0;
           posted_bits[e.addr] |= e.data[63:0];
         end
@@ -828,14 +981,15 @@ endfunction
 
 function automatic void hang_check();
   int ids[$];
-  foreach (merges[id]) if (cycle - merges[id].accepted > wait_bound()) ids.push_back(id);
+  foreach (merges[id]) if (past_bound(id, merges[id], cycle)) ids.push_back(id);
   foreach (ids[i]) merges.delete(ids[i]);
   foreach (msis[id])
-    if (cycle - msis[id].accepted > wait_bound() && !can_fault(id) &&
-        !containable.exists(msis[id].rid) && !msis[id].hang_reported) begin
+    if (too_old(id, cycle) && !can_fault(id) && !containable.exists(msis[id].rid) &&
+        !msis[id].hang_reported) begin
       msis[id].hang_reported = 1'b1;
-      fail($sformatf("interrupt rid %h addr %h data %h not ended %0d cycles after it was accepted",
-                     msis[id].rid, msis[id].addr, msis[id].data, cycle - msis[id].accepted));
+      fail($sformatf({"interrupt rid %h addr %h data %h not ended %0d cycles after it was ",
+                      "accepted, bound %0d"}, msis[id].rid, msis[id].addr, msis[id].data,
+                     cycle - msis[id].accepted, allowed(id, msis[id], cycle)));
     end
 endfunction
 
@@ -862,6 +1016,8 @@ function automatic void board_reset();
   fetch_error.delete();
   fetch_ok.delete();
   merges.delete();
+  in_posting.delete();
+  foreach (postings[i]) postings[i].members.delete();
   containable.delete();
   forbidden.delete();
   compat_pass = 1'b0;

@@ -337,8 +337,40 @@ task automatic settle(string what);
   merges.delete();
   $display("%s: delivered %0d posted %0d merged %0d faulted %0d log drops %0d contain drops %0d",
            what, delivered, posted, merged, faulted, log_dropped, contain_dropped);
-  $display("%s: %0d merges taken back, longest wait %0d cycles, bound %0d", what, reopened,
-           longest_wait, wait_bound());
+  check_bound(what);
+
+endtask
+
+// every interrupt ended since the last phase against the completion bound
+task automatic check_bound(string what);
+  int checked;
+  int closest;
+  longint waited;
+  longint limit;
+  checked = 0;
+  closest = -1;
+  foreach (finished[id]) begin
+    longint bound;
+    bound = completion_bound(finished[id].others, finished[id].commands);
+    checked++;
+    if (finished[id].ended - finished[id].accepted > bound)
+      fail($sformatf("%s: interrupt accepted at %0d ended at %0d, after the bound of %0d cycles",
+                     what, finished[id].accepted, finished[id].ended, bound));
+    if (closest < 0 || (finished[id].ended - finished[id].accepted) * limit > waited * bound) begin
+      closest = id;
+      waited = finished[id].ended - finished[id].accepted;
+      limit = bound;
+    end
+  end
+  $display("%s: %0d interrupts checked against the completion bound with L %0d and A %0d", what,
+           checked, bound_latency, bound_wait);
+  $display("%s: %0d not checked, having seen a refused m_int presentation", what, bound_skipped);
+  if (closest >= 0)
+    $display("%s: closest to the bound %0d of %0d cycles, with %0d others and %0d commands", what,
+             waited, limit, finished[closest].others, finished[closest].commands);
+  $display("%s: %0d merges taken back", what, reopened);
+  finished.delete();
+  bound_skipped = 0;
 endtask
 
 // register pokes that tests share

@@ -204,7 +204,6 @@ task automatic test_post_throughput();
   mem_stall_percent = 0;
   mem_latency_min = 100;
   mem_latency_max = 100;
-  hang_bound = 6000;
   start();
   for (int d = 0; d < 64; d++) begin
     void'(harness.cpu.add_descriptor(descriptor_at(d), 8'h60, 0));
@@ -974,7 +973,17 @@ task automatic test_random();
         log_consume();
       end
     end
+
+    // m_int back-pressure in some stretches only, since the completion bound
+    // holds while m_int_ready is high
+    begin
+      while (!stop) begin
+        wait_cycles(urange(1000, 5000));
+        int_stall_percent = chance(50) ? 0 : 25;
+      end
+    end
   join
+  int_stall_percent = 25;
   harness.cpu.sn_per_mille = 0;
   harness.cpu.migrate_per_mille = 0;
   reconcile("random");
