@@ -979,10 +979,30 @@ function automatic bit can_fault(int id);
   return 1'b0;
 endfunction
 
+// An interrupt held to the completion bound that is past it and could have
+// faulted or been contained was dropped. It leaves the open ones so that it no
+// longer counts against the bounds of later interrupts.
+int early_drops;
+int early_log;
+int early_contain;
+
 function automatic void hang_check();
   int ids[$];
   foreach (merges[id]) if (past_bound(id, merges[id], cycle)) ids.push_back(id);
   foreach (ids[i]) merges.delete(ids[i]);
+  ids.delete();
+  foreach (msis[id])
+    if (too_old(id, cycle) && int_refused < msis[id].accepted &&
+        (can_fault(id) || containable.exists(msis[id].rid)))
+      ids.push_back(id);
+  foreach (ids[i]) begin
+    early_drops++;
+    early_log += int'(can_fault(ids[i]));
+    early_contain += int'(containable.exists(msis[ids[i]].rid));
+    if (can_fault(ids[i])) log_dropped++;
+    else contain_dropped++;
+    end_msi(ids[i], "dropped");
+  end
   foreach (msis[id])
     if (too_old(id, cycle) && !can_fault(id) && !containable.exists(msis[id].rid) &&
         !msis[id].hang_reported) begin
@@ -1017,6 +1037,9 @@ function automatic void board_reset();
   fetch_ok.delete();
   merges.delete();
   in_posting.delete();
+  early_drops = 0;
+  early_log = 0;
+  early_contain = 0;
   foreach (postings[i]) postings[i].members.delete();
   containable.delete();
   forbidden.delete();

@@ -277,9 +277,12 @@ task automatic settle(string what);
   @(negedge clk);
   process_events();
   foreach (msis[id]) ids.push_back(id);
-  left = 0;
-  can_log = 0;
-  can_contain = 0;
+  left = early_drops;
+  can_log = early_log;
+  can_contain = early_contain;
+  early_drops = 0;
+  early_log = 0;
+  early_contain = 0;
   foreach (ids[i]) begin
     int id;
     bit f;
