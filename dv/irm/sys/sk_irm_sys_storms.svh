@@ -216,6 +216,7 @@ task automatic test_contain_cycling();
   bring_up(15);
   peers_setup();
   set_entry(40, remap_to(40, ATTACK_RID));
+  invalidate(cmd_invalidate_entries(0, 16'd40));
   reg_write(REG_CONTAIN_CTRL, 32'h1000_0008);
 
   // one CONTAINED record
@@ -494,41 +495,100 @@ endtask
 task automatic test_remap_throughput_64();
   bit [15:0] rids[$];
   real rate;
-  real crowded;
   int_stall_percent = 0;
   msi_gap_percent = 0;
   bring_up(9);
   for (int k = 0; k < 64; k++) rids.push_back(peer_rid(k));
   remap_burst(0, rids, rate, "remapped hits");
-
-  // handle k for requester 0x0D00 + k, not part of the figure
-  rids.delete();
-  for (int k = 0; k < 64; k++) rids.push_back(16'h0D00 + 16'(k));
-  remap_burst(256, rids, crowded, "handles numbered as the requesters");
-  $display("handles numbered as the requesters: %0.4f per cycle", crowded);
   report("remap_throughput_64", rate, "per_cycle");
 endtask
 
-// hit latency, one at a time
+// remapped hits, round robin over the devices, each device walking its own handles
+task automatic remap_runs(bit [15:0] rids[$], int handles[$][$], output real rate,
+                          input string what);
+  int count;
+  int start;
+  longint first;
+  longint last;
+  invalidate(cmd_invalidate_all());
+  foreach (handles[k])
+    foreach (handles[k][j]) set_entry(handles[k][j], remap_to(handles[k][j], rids[k]));
+  for (int j = 0; j < handles[0].size(); j++) begin
+    foreach (handles[k]) send_handle(rids[k], handles[k][j]);
+    drain();
+  end
+  reconcile({what, ", warm"});
+  count = 64 * 60;
+  start = delivered_seen.size();
+  for (int i = 0; i < count; i++) begin
+    int k;
+    k = i % 64;
+    send_handle(rids[k], handles[k][(i / 64) % handles[k].size()]);
+  end
+  reconcile(what);
+  check_equal({what, ": messages"}, delivered_seen.size() - start, count);
+  first = delivered_seen[start].cycle;
+  last = delivered_seen[delivered_seen.size() - 1].cycle;
+  rate = real'(count) / real'(last - first + 1);
+  $display("%s: %0d messages in %0d cycles, %0.4f per cycle", what, count, last - first + 1, rate);
+endtask
+
+// Handle k belongs to requester 0x0D00 + k, so handle bits follow the RID's
+// function bits, first on one bus, then with the devices spread over eight
+// buses, then with each device owning four handles 64 apart.
+task automatic test_remap_throughput_rid_handles();
+  bit [15:0] rids[$];
+  int handles[$][$];
+  real rate;
+  real worst;
+  int_stall_percent = 0;
+  msi_gap_percent = 0;
+  bring_up(9);
+  worst = 1.0;
+
+  for (int k = 0; k < 64; k++) begin
+    rids.push_back(16'h0D00 + 16'(k));
+    handles[k] = '{256 + k};
+  end
+  remap_runs(rids, handles, rate, "handles numbered as the requesters");
+  if (rate < worst) worst = rate;
+
+  for (int k = 0; k < 64; k++) rids[k] = 16'h0D00 + 16'(k) + 16'((k / 8) << 8);
+  remap_runs(rids, handles, rate, "requesters on eight buses");
+  if (rate < worst) worst = rate;
+
+  for (int k = 0; k < 64; k++) handles[k] = '{k, k + 64, k + 128, k + 192};
+  remap_runs(rids, handles, rate, "four handles per requester, 64 apart");
+  if (rate < worst) worst = rate;
+
+  report("remap_throughput_rid_handles", worst, "per_cycle");
+  if (worst < 0.95)
+    fail($sformatf("remapped throughput %0.4f per cycle with handles following the RID, below 0.95",
+                   worst));
+endtask
+
+// hit latency, one at a time; one aligned block of 64 handles fits the cache
 task automatic test_hit_latency();
   int worst;
   int best;
   int_stall_percent = 0;
   msi_gap_percent = 0;
   bring_up(9);
-  for (int k = 0; k < 64; k++) set_entry(k * 5, remap_to(k * 5, peer_rid(k), k % 3, k % 3));
-  for (int k = 0; k < 64; k++) send_handle(peer_rid(k), k * 5);
+  for (int k = 0; k < 64; k++) set_entry(64 + k, remap_to(64 + k, peer_rid(k), k % 3, k % 3));
+  for (int k = 0; k < 64; k++) send_handle(peer_rid(k), 64 + k);
   reconcile("warm");
   worst = 0;
   best = 1000;
   for (int k = 0; k < 64; k++) begin
     longint shake;
     int latency;
-    send_handle(peer_rid(k), k * 5);
+    send_handle(peer_rid(k), 64 + k);
     do @(posedge clk); while (!(harness.s_msi_valid && harness.s_msi_ready));
     shake = cycle;
     do @(posedge clk); while (!harness.m_int_valid && cycle - shake < 100);
     latency = int'(cycle - shake);
+    if (fetches_of(64 + k, shake) != 0)
+      fail($sformatf("handle %0d read again after the warm-up, so no hit was measured", 64 + k));
     if (latency > worst) worst = latency;
     if (latency < best) best = latency;
     drain(20);
@@ -549,7 +609,6 @@ task automatic test_post_throughput_64();
   int_stall_percent = 0;
   msi_gap_percent = 0;
   mem_stall_percent = 0;
-  hang_bound = 8000;
   bring_up(9);
   timing_default(100, 100);
   for (int d = 0; d < 64; d++) begin
