@@ -13,13 +13,13 @@ pnr_unit = rm -rf $(2)/flow $(2)/eq $(2)/seconds; mkdir -p $(2)/synth; start=$$(
   tools/pnr_equiv.sh $(1) $(2) $(3) SK_ASAP7_MACROS $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS); \
   echo $$(( $$(date +%s) - start )) > $(2)/seconds
 
-# the whole IOMMU's netlist in the simulator, pnr_gate(DIR): one top-level
-# test with the kit's cell models, and the reset from an unknown start
-pnr_gate = rm -f $(1)/*.status; mkdir -p $(1)/synth; \
-  ( $(call synth_run,$(RTL_F_iommu),$(TOP_iommu),syn/$(TOP_iommu).sdc,SK_ASAP7_MACROS,$(1)/synth) ) && \
-  { poppy sim --timescale 1ns/1ps -nospecify -f dv/gate/top.f $(1)/synth/$(TOP_iommu).v \
-      --top tb_top --seed 1 +test=smoke_s2_walk > $(1)/smoke.log 2>&1; \
-    echo $$? > $(1)/smoke.status; \
-    poppy sim --timescale 1ns/1ps -nospecify -f dv/gate/xstart.f $(1)/synth/$(TOP_iommu).v \
-      --top tb_xstart --seed 1 > $(1)/xstart.log 2>&1; \
-    echo $$? > $(1)/xstart.status; }
+# a whole block's netlist in poppy, pnr_gate(BLOCK,DIR): one top-level test
+# with the kit's cell models, and the reset from an unknown start
+pnr_gate = rm -f $(2)/*.status; mkdir -p $(2)/synth; \
+  ( $(call synth_run,$(RTL_F_$(1)),$(TOP_$(1)),syn/$(TOP_$(1)).sdc,SK_ASAP7_MACROS,$(2)/synth) ) && \
+  { poppy sim --timescale 1ns/1ps -nospecify -f $(GATE_DV_$(1))/top.f $(2)/synth/$(TOP_$(1)).v \
+      --top $(GATE_TB_$(1)) --seed 1 +test=$(GATE_TEST_$(1)) > $(2)/test.log 2>&1; \
+    echo $$? > $(2)/test.status; \
+    poppy sim --timescale 1ns/1ps -nospecify -f $(GATE_DV_$(1))/xstart.f $(2)/synth/$(TOP_$(1)).v \
+      --top $(GATE_XSTART_$(1)) --seed 1 > $(2)/xstart.log 2>&1; \
+    echo $$? > $(2)/xstart.status; }
