@@ -83,22 +83,33 @@ synth-%:
 	  --endpoints $(BUILD)/synth/$*/endpoints.rpt --paths $(BUILD)/synth/$*/paths.rpt \
 	  --macros $(BUILD)/synth/$*/macros.rpt
 
-# units one at a time, the IOMMU's smallest first and the remapper as one
-# unit, then the IOMMU's netlist in the simulator, and the report gives the
-# verdict. A unit takes the file list and constraints of the block its name
-# starts with.
+# units one at a time, smallest first, then each block's synthesized netlist
+# in the simulator, and the report gives the verdict. A unit takes the file
+# list and constraints of the block its name starts with. The remapper's top
+# adds only the reset gating of its handshakes, which the gate-level runs cover.
 PNR_UNITS_iommu := sk_csr sk_evt sk_cmd sk_ptw sk_ctx sk_tlb sk_req
-PNR_UNITS_irm := sk_irm
+PNR_UNITS_irm := sk_irm_csr_axi sk_irm_cmd sk_irm_log sk_irm_csr sk_irm_msi sk_irm_post sk_irm_cache
 unit_block = $(if $(filter sk_irm%,$(1)),irm,iommu)
 unit_layout = $(call pnr_unit,$(1),$(BUILD)/pnr/$(1),$(RTL_F_$(call unit_block,$(1))),syn/$(TOP_$(call unit_block,$(1))).sdc)
+
+# gate-level runs: the testbench of GATE_DV/top.f runs one top-level test and
+# GATE_DV/xstart.f leaves reset from an unknown start
+GATE_DV_iommu := dv/gate
+GATE_TB_iommu := tb_top
+GATE_TEST_iommu := smoke_s2_walk
+GATE_XSTART_iommu := tb_xstart
+GATE_DV_irm := dv/irm/gate
+GATE_TB_irm := tb_irm_top
+GATE_TEST_irm := smoke
+GATE_XSTART_irm := tb_irm_xstart
 
 pnr: UNITS ?= $(foreach block,$(BLOCK),$(PNR_UNITS_$(block)))
 pnr:
 	@mkdir -p $(BUILD)/pnr
 	$(foreach unit,$(UNITS),$(call unit_layout,$(unit));)
-	$(if $(filter iommu,$(BLOCK)),$(call pnr_gate,$(BUILD)/pnr/$(TOP_iommu)))
+	$(foreach block,$(BLOCK),$(call pnr_gate,$(block),$(BUILD)/pnr/$(TOP_$(block)));)
 	python3 syn/pnr_report.py --build $(BUILD)/pnr \
-	  $(if $(filter iommu,$(BLOCK)),--block $(TOP_iommu)) $(UNITS)
+	  $(foreach block,$(BLOCK),--gate $(TOP_$(block)) $(GATE_TEST_$(block))) $(UNITS)
 
 model:
 	$(MAKE) -C model
