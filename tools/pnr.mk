@@ -23,3 +23,14 @@ pnr_gate = rm -f $(2)/*.status; mkdir -p $(2)/synth; \
     poppy sim --timescale 1ns/1ps -nospecify -f $(GATE_DV_$(1))/xstart.f $(2)/synth/$(TOP_$(1)).v \
       --top $(GATE_XSTART_$(1)) --seed 1 > $(2)/xstart.log 2>&1; \
     echo $$? > $(2)/xstart.status; }
+
+# a block laid out unit by unit, timed whole in laypnr from the units' routed
+# netlists and extractions, pnr_block(BLOCK,DIR,UNITS)
+pnr_block = rm -rf $(2)/flow; mkdir -p $(2); \
+  verilator -E -P $(addprefix +incdir+,$(dir $(PNR_TOP_$(1)))) $(PNR_TOP_$(1)) > $(2)/top.v && \
+  python3 syn/pnr/block_netlist.py $(2)/top.v $(2)/netlist.v && \
+  BLOCK_UNITS="$(3)" BLOCK_UNIT_HOME=$(abspath $(BUILD)/pnr) BLOCK_NETLIST=$(abspath $(2)/netlist.v) \
+  $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(LAYOUT_CONFIG) \
+    DESIGN_NAME=$(TOP_$(1)) UNIT_DIR=$(abspath $(2)) SDC_FILE=$(abspath syn/$(TOP_$(1)).sdc) \
+    WORK_HOME=$(abspath $(2))/flow OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(LAYOUT_CORES) \
+    RUN_SCRIPT=$(CURDIR)/syn/pnr/block_timing.tcl RUN_LOG_NAME_STEM=block_timing run > $(2)/block.log 2>&1
