@@ -85,10 +85,13 @@ synth-%:
 
 # units one at a time, smallest first, then each block's synthesized netlist
 # in the simulator, and the report gives the verdict. A unit takes the file
-# list and constraints of the block its name starts with. The remapper's top
-# adds only the reset gating of its handshakes, which the gate-level runs cover.
+# list and constraints of the block its name starts with. A block with its top
+# in PNR_TOP is also timed whole from its units' layouts, because a unit's
+# input and output delays add up to 2,000 ps, short of the 2,450 ps that a
+# path from one unit into the next has in the block.
 PNR_UNITS_iommu := sk_csr sk_evt sk_cmd sk_ptw sk_ctx sk_tlb sk_req
 PNR_UNITS_irm := sk_irm_csr_axi sk_irm_cmd sk_irm_log sk_irm_csr sk_irm_msi sk_irm_post sk_irm_cache
+PNR_TOP_irm := rtl/irm/sk_irm.v
 unit_block = $(if $(filter sk_irm%,$(1)),irm,iommu)
 unit_layout = $(call pnr_unit,$(1),$(BUILD)/pnr/$(1),$(RTL_F_$(call unit_block,$(1))),syn/$(TOP_$(call unit_block,$(1))).sdc)
 
@@ -108,8 +111,10 @@ pnr:
 	@mkdir -p $(BUILD)/pnr
 	$(foreach unit,$(UNITS),$(call unit_layout,$(unit));)
 	$(foreach block,$(BLOCK),$(call pnr_gate,$(block),$(BUILD)/pnr/$(TOP_$(block)));)
+	$(foreach block,$(BLOCK),$(if $(PNR_TOP_$(block)),$(call pnr_block,$(block),$(BUILD)/pnr/$(TOP_$(block)),$(PNR_UNITS_$(block)));))
 	python3 syn/pnr_report.py --build $(BUILD)/pnr \
-	  $(foreach block,$(BLOCK),--gate $(TOP_$(block)) $(GATE_TEST_$(block))) $(UNITS)
+	  $(foreach block,$(BLOCK),--gate $(TOP_$(block)) $(GATE_TEST_$(block))) \
+	  $(foreach block,$(BLOCK),$(if $(PNR_TOP_$(block)),--whole $(TOP_$(block)))) $(UNITS)
 
 model:
 	$(MAKE) -C model

@@ -39,19 +39,19 @@ def read_status(path):
     return int(text)
 
 
-def read_corners(path):
+def read_corners(path, counts=("nets", "routed")):
     values = {}
     for line in read_text(path).splitlines():
         words = line.split()
         try:
             if len(words) == 3 and (words[0], words[1]) in CHECKS:
                 values[(words[0], words[1])] = float(words[2])
-            elif len(words) == 2 and words[0] in ("nets", "routed"):
+            elif len(words) == 2 and words[0] in counts:
                 values[words[0]] = int(words[1])
         except ValueError as error:
             raise Missing(f"{path}: cannot parse '{line}'") from error
     missing = [f"{check} {corner}" for check, corner in CHECKS if (check, corner) not in values]
-    missing += [name for name in ("nets", "routed") if name not in values]
+    missing += [name for name in counts if name not in values]
     if missing:
         raise Missing(f"{path}: no {', '.join(missing)}")
     return values
@@ -143,6 +143,8 @@ def main():
     parser.add_argument("--build", required=True, help="folder with one subfolder a unit")
     parser.add_argument("--gate", nargs=2, action="append", default=[], metavar=("TOP", "TEST"),
                         help="top module and top-level test of a block's gate-level runs")
+    parser.add_argument("--whole", action="append", default=[], metavar="TOP",
+                        help="block timed whole from its units' layouts")
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
@@ -172,8 +174,25 @@ def main():
         for port in figures["unbounded"][:10]:
             print(f"  {port}: no minimum or no maximum delay")
 
-    # gate-level runs of each block
+    # blocks timed whole, with no wires between their units
     print()
+    for top in args.whole:
+        label = f"{top} whole, WC/BC setup and hold ps"
+        path = os.path.join(args.build, top, "flow", "reports", "asap7", top, "base",
+                            "block_corners.rpt")
+        try:
+            slacks = read_corners(path, counts=())
+        except Missing as error:
+            print(f"{label:<40} missing: {error}")
+            failed.append(f"{top} whole")
+            continue
+        passed = all(slacks[check] >= 0 for check in CHECKS)
+        figures = " ".join(f"{slacks[check]:7.1f}" for check in CHECKS)
+        print(f"{label:<40} {figures}  {'pass' if passed else 'FAIL'}")
+        if not passed:
+            failed.append(f"{top} whole")
+
+    # gate-level runs of each block
     for top, test in args.gate:
         runs = (("test", f"{top} gate-level {test}"), ("xstart", f"{top} reset from unknown state"))
         for name, label in runs:
