@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Layout, timing and equivalence figures of each unit, and the gate-level runs."""
+"""Layout, timing and equivalence figures of each unit, whole-block timing and gate-level runs."""
 
 import argparse
 import json

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Structural top of a block whose units are laid out on their own, for timing the assembled block."""
+"""Structural top of a block laid out unit by unit, for timing the assembled block."""
 
 import argparse
 import re
