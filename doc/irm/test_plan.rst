@@ -53,7 +53,10 @@ cycles of latency and back-pressure unless the test sets a latency), the CPU
 model, the APB driver and the interrupt sink, and checks every message,
 posting, fault record and register against the reference model. At the end
 of each phase the scoreboard accounts for every accepted MSI as a message, a
-posting, a merge, a logged or merged record, or a counted drop.
+posting, a merge, a logged or merged record, or a counted drop. It takes an
+interrupt as merged when a later AtomicStore of its word sets its vector, and
+checks every interrupt that ended against the completion bound of the
+interface, with the memory latency and address wait measured in that test.
 
 .. list-table::
    :header-rows: 1
@@ -125,6 +128,9 @@ posting, a merge, a logged or merged record, or a counted drop.
      - Mixed traffic from many devices over remapped, posted and faulting
        entries, entry changes with invalidations and completion waits, CPU
        consumption, SN changes and migrations, and SLVERR, on seeds 1 to 6.
+       Entries are rewritten with postings in flight, and every entry of a
+       descriptor is moved to a new one, with the old one freed after the
+       completion wait.
 
 System suite
 ------------
@@ -199,7 +205,14 @@ cycle offset of a window.
      - Reset with a contained device, then an MSI from it in the first cycle
        after reset is served (review M5).
    * - ``remap_throughput_64``, ``hit_latency``, ``post_throughput_64``
-     - The throughput and latency figures of record.
+     - The throughput and latency figures of record. ``hit_latency`` uses
+       handles 64 to 127, and a measured interrupt whose entry is read again
+       fails as not a hit.
+   * - ``remap_throughput_rid_handles``
+     - Remapped interrupts per cycle at all hits for 64 requesters
+       0x0D00 + *k* owning handle 256 + *k*, first on one bus, then spread
+       over eight buses, then with each requester owning four handles 64
+       apart. The figure is the worst phase, against 0.95.
    * - ``isolation_fault_single``, ``isolation_fault_cycling``,
        ``posted_storm_isolation``
      - Others' throughput lost to a faulting device (single bad handles,
@@ -207,14 +220,17 @@ cycle offset of a window.
        round robin against the same run with the attacker's turns idle
        (figures, review M2 and M4).
    * - ``random``
-     - Mixed traffic, commands, software actions and errors on seeds 1 to 6.
+     - Mixed traffic, commands, software actions and errors on seeds 1 to 6,
+       with entries rewritten and descriptors moved while postings on them
+       are in flight.
 
 Proofs
 ------
 
-``make formal`` proves three properties of the remapper with SymbiYosys by
-k-induction, and runs each property again as concurrent SVA in a simulation
-with random stimulus.
+``make formal`` proves four properties of the remapper with SymbiYosys by
+k-induction, and runs each property again as concurrent SVA, the first three
+in a simulation with random stimulus and the drain in every top-level and
+system test.
 
 .. list-table::
    :header-rows: 1
@@ -238,6 +254,23 @@ with random stimulus.
        merged bit, a posting merges or takes one entry, and the buffer's
        ages form an order. Full size, with postings to the four pending
        words of one descriptor.
+   * - ``sk_irm_drain``
+     - A completion wait reports its drain only after its FLIP has passed
+       cycle 1, and no interrupt of the old epoch is then left in the block.
+       Each LOOKUP, PASS or REPLAY that containment does not kill takes the
+       current epoch in cycle 1 as a ghost value, kept through cycles 2 to 4
+       and the delivery queue until the ``m_int`` handshake, and in the
+       posting buffer and engines until the posting ends. A merge adds its
+       epoch to the posting it joins, and a LOOKUP that misses is followed
+       until its MISS or PARK result. The proof also shows that the busy bits
+       of ``sk_irm_msi``, ``sk_irm_cache`` and ``sk_irm_post`` cover every
+       interrupt that each unit holds, and that the delivery queue is never
+       pushed when full. The whole block at 4 slots, 2 fetch engines, 2
+       posting engines, 6 buffer entries (the least that the posting credit
+       allows) and 64 sets, by k-induction at depth 8. The array of the
+       entry RAM is cut, so a read returns any value that holds until the
+       next read, and every port is free, the memory responses included. A
+       notification is not counted, because it is not part of its posting.
 
 Cover points
 ------------
