@@ -10,13 +10,15 @@ module sk_irm_msi_sva (
     input logic [`IRM_MSI_ADDR_W-1:0] s_msi_addr,
     input logic [`IRM_MSI_DATA_W-1:0] s_msi_data,
 
-    input logic                    p1_valid,
-    input logic [   `IRM_OP_W-1:0] p1_op,
-    input logic [ `IRM_SLOT_W-1:0] p1_slot,
-    input logic [`IRM_FETCH_W-1:0] p1_fetch,
-    input logic [ `IRM_CODE_W-1:0] p1_code,
-    input logic                    p1_kill,
-    input logic                    p1_epoch,
+    input logic                     p1_valid,
+    input logic [    `IRM_OP_W-1:0] p1_op,
+    input logic [  `IRM_SLOT_W-1:0] p1_slot,
+    input logic [ `IRM_FETCH_W-1:0] p1_fetch,
+    input logic [`IRM_HANDLE_W-1:0] p1_handle,
+    input logic [   `IRM_SET_W-1:0] p1_set,
+    input logic [  `IRM_CODE_W-1:0] p1_code,
+    input logic                     p1_kill,
+    input logic                     p1_epoch,
 
     input logic                    req_valid,
     input logic                    req_ready,
@@ -146,6 +148,34 @@ module sk_irm_msi_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       p1_valid && p1_op == `IRM_OP_FAULT |-> p1_code == `IRM_CODE_INVALID_MSI ||
       p1_code == `IRM_CODE_COMPAT_BLOCKED || p1_code == `IRM_CODE_HANDLE_RANGE);
+
+  // set index of the architecture, handle bits 5:0 XORed with the column of
+  // every higher handle bit that is set
+  localparam logic [`IRM_SET_W-1:0] SET_COLUMN[10] = '{
+      6'd13,
+      6'd35,
+      6'd59,
+      6'd56,
+      6'd36,
+      6'd15,
+      6'd26,
+      6'd33,
+      6'd23,
+      6'd61
+  };
+
+  function automatic logic [`IRM_SET_W-1:0] expected_set(input logic [`IRM_HANDLE_W-1:0] h);
+    logic [`IRM_SET_W-1:0] s = h[`IRM_SET_W-1:0];
+    for (int i = 0; i < 10; i++) if (h[`IRM_SET_W+i]) s ^= SET_COLUMN[i];
+    return s;
+  endfunction
+
+  a_p1_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      p1_valid && (p1_op == `IRM_OP_LOOKUP || p1_op == `IRM_OP_REPLAY) |->
+      p1_set == expected_set(
+      p1_handle
+  ));
 
   // containment drop and epoch
   a_kill_interrupt :

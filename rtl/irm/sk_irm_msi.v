@@ -75,7 +75,32 @@ module sk_irm_msi (
   localparam COUNT_W = 5;
   localparam HANDLE_W = `IRM_HANDLE_W;
   localparam SET_W = `IRM_SET_W;
-  localparam FOLD_W = HANDLE_W - 2 * SET_W;
+  localparam SKEW_W = HANDLE_W - SET_W;
+
+  // set columns of handle bits 6 to 15
+  localparam [SET_W-1:0] SET_COLUMN_6 = 6'd13;
+  localparam [SET_W-1:0] SET_COLUMN_7 = 6'd35;
+  localparam [SET_W-1:0] SET_COLUMN_8 = 6'd59;
+  localparam [SET_W-1:0] SET_COLUMN_9 = 6'd56;
+  localparam [SET_W-1:0] SET_COLUMN_10 = 6'd36;
+  localparam [SET_W-1:0] SET_COLUMN_11 = 6'd15;
+  localparam [SET_W-1:0] SET_COLUMN_12 = 6'd26;
+  localparam [SET_W-1:0] SET_COLUMN_13 = 6'd33;
+  localparam [SET_W-1:0] SET_COLUMN_14 = 6'd23;
+  localparam [SET_W-1:0] SET_COLUMN_15 = 6'd61;
+  localparam [SKEW_W*SET_W-1:0] SET_COLUMNS = {
+    SET_COLUMN_15,
+    SET_COLUMN_14,
+    SET_COLUMN_13,
+    SET_COLUMN_12,
+    SET_COLUMN_11,
+    SET_COLUMN_10,
+    SET_COLUMN_9,
+    SET_COLUMN_8,
+    SET_COLUMN_7,
+    SET_COLUMN_6
+  };
+
   // a re-lookup waits until the one before it has left cycle 4, so that it
   // sees fetch_free after that one took an engine
   localparam RELOOK_GAP = 4;
@@ -160,13 +185,20 @@ module sk_irm_msi (
 
   assign read_slot = replay_go ? req_slot : relook_slot;
 
-  // cache set index, every handle bit folded into six. It is formed here so
-  // that the cycle-1 tag read starts from a register.
+  // cache set index. Handle bits 5:0 pass straight through and each higher
+  // bit XORs in its own column, so aligned blocks of handles with small vector
+  // numbers spread over the sets. It is formed here so that the cycle-1 tag
+  // read starts from a register.
   function [SET_W-1:0] set_of;
     input [HANDLE_W-1:0] handle;
+    integer bit_index;
     begin
-      set_of = handle[SET_W-1:0] ^ handle[2*SET_W-1:SET_W] ^
-          {{(SET_W - FOLD_W) {1'b0}}, handle[HANDLE_W-1:2*SET_W]};
+      set_of = handle[SET_W-1:0];
+      for (bit_index = 0; bit_index < SKEW_W; bit_index = bit_index + 1) begin
+        if (handle[SET_W+bit_index]) begin
+          set_of = set_of ^ SET_COLUMNS[bit_index*SET_W+:SET_W];
+        end
+      end
     end
   endfunction
 

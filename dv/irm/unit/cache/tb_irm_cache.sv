@@ -1114,15 +1114,35 @@ module tb_irm_cache;
     end
   endtask
 
-  // set of a handle, its bits 5:0, 11:6 and 15:12 XORed
+  // set columns of handle bits 6 to 15
+  localparam logic [`IRM_SET_W-1:0] SET_COLUMN[10] = '{
+      6'd13,
+      6'd35,
+      6'd59,
+      6'd56,
+      6'd36,
+      6'd15,
+      6'd26,
+      6'd33,
+      6'd23,
+      6'd61
+  };
+
+  // XOR of the columns of the handle bits 6 to 15 that are set
+  function automatic logic [`IRM_SET_W-1:0] upper_fold(input logic [9:0] b);
+    logic [`IRM_SET_W-1:0] s = '0;
+    for (int i = 0; i < 10; i++) if (b[i]) s ^= SET_COLUMN[i];
+    return s;
+  endfunction
+
   function automatic logic [`IRM_SET_W-1:0] set_of(input logic [15:0] h);
-    return h[5:0] ^ h[11:6] ^ {2'b00, h[15:12]};
+    return h[5:0] ^ upper_fold(h[15:6]);
   endfunction
 
   // the handle of aligned block b of 64 handles that falls in set s
   function automatic logic [15:0] handle_in_set(input logic [`IRM_SET_W-1:0] s,
                                                 input logic [9:0] b);
-    return {b, s ^ b[5:0] ^ {2'b00, b[9:6]}};
+    return {b, s ^ upper_fold(b)};
   endfunction
 
   function automatic logic [127:0] good_entry(input logic [15:0] rid);
@@ -1415,6 +1435,84 @@ module tb_irm_cache;
     end
     wait_idle();
     $display("test set spread done");
+  endtask
+
+  // most handles in one set, device d using the first vectors of its
+  // aligned block at block_size * d
+  function automatic int layout_load(input int devices, input int block_size, input int vectors);
+    int load[64];
+    int worst = 0;
+    for (int s = 0; s < 64; s++) load[s] = 0;
+    for (int d = 0; d < devices; d++) begin
+      for (int v = 0; v < vectors; v++) load[set_of(16'(block_size*d+v))]++;
+    end
+    for (int s = 0; s < 64; s++) if (load[s] > worst) worst = load[s];
+    return worst;
+  endfunction
+
+  // every layout of 2 to 64 devices with aligned blocks of 4 to 4096 handles
+  // and at most 256 handles in use fits the four ways of each set
+  task automatic test_layout_family();
+    int layouts = 0;
+    int worst = 0;
+    int load;
+    for (int devices = 2; devices <= 64; devices *= 2) begin
+      for (int block_size = 4; block_size <= 4096; block_size *= 2) begin
+        if (devices * block_size > 65536) continue;
+        for (int vectors = 1; vectors <= block_size && devices * vectors <= 256; vectors++) begin
+          load = layout_load(devices, block_size, vectors);
+          layouts++;
+          if (load > worst) worst = load;
+          if (load > `IRM_WAYS) begin
+            fail($sformatf(
+                 "%0d devices, blocks of %0d, %0d vectors: %0d handles in one set",
+                 devices,
+                 block_size,
+                 vectors,
+                 load
+                 ));
+          end
+        end
+      end
+    end
+    $display("test layout family done: %0d layouts, at most %0d handles in a set", layouts, worst);
+  endtask
+
+  // each device uses its first vectors of an aligned block, and every
+  // lookup of a second pass hits
+  task automatic blocks_hit(input int devices, input int block_size, input int vectors);
+    int total = devices * vectors;
+    logic [15:0] h[$];
+    logic [15:0] rid[$];
+    int ids[$];
+    for (int d = 0; d < devices; d++) begin
+      for (int v = 0; v < vectors; v++) begin
+        h.push_back(16'(block_size * d + v));
+        rid.push_back(16'h0300 + 16'(d));
+        write_entry(h[$], good_entry(rid[$]));
+      end
+    end
+    invalidate(16'h0000, 16);
+    for (int k = 0; k < total; k++) begin
+      void'(lookup(rid[k], h[k]));
+      if (k % 16 == 15) wait_idle();
+    end
+    wait_idle();
+    for (int k = 0; k < total; k++) ids.push_back(lookup(rid[k], h[k]));
+    for (int k = 0; k < total; k++) begin
+      expect_hit(ids[k], 1'b1, $sformatf(
+                 "%0d devices, blocks of %0d, handle %h", devices, block_size, h[k]));
+    end
+    wait_idle();
+    invalidate(16'h0000, 16);
+  endtask
+
+  task automatic test_aligned_blocks();
+    blocks_hit(8, 64, 8);
+    blocks_hit(8, 4096, 8);
+    blocks_hit(16, 64, 16);
+    blocks_hit(16, 4096, 16);
+    $display("test aligned blocks done");
   endtask
 
   task automatic test_park();
@@ -1739,6 +1837,8 @@ module tb_irm_cache;
     test_stale();
     test_replacement();
     test_set_spread();
+    test_layout_family();
+    test_aligned_blocks();
     test_park();
     test_park_priority();
     test_checks();
