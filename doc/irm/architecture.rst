@@ -107,17 +107,47 @@ produce a message or a posting enters only while ``sk_irm_post`` shows room
 for six more of each (``post_space``). Faults never wait: the log drops what
 it cannot take.
 
-The set index depends on the handle alone. It is the XOR of handle bits 5:0,
-bits 11:6 and bits 15:12 (zero-extended), so the 64 handles of any aligned
-block of 64 fall in 64 different sets, whatever their requesters. The index
-is formed in cycle 0 and held in the stage-1 register ``p1_set``, so the tag
-read of cycle 1 starts from a flop. Tags hold the whole handle, because the
+The set index depends on the handle alone. Handle bits 5:0 are taken as they
+are, and each of bits 6 to 15 that is set XORs a fixed six-bit column into
+them (table below). The 64 handles of any aligned block of 64 therefore fall
+in 64 different sets, whatever their requesters. The columns are skewed, so
+devices that own aligned blocks of 4 to 4,096 handles and use the low vectors
+of their blocks do not pile onto the same few sets. For 2 to 64 such devices
+with at most 256 handles in use, no set holds more than four of them. The
+index is formed in cycle 0 and held in the stage-1 register ``p1_set``, so the
+tag read of cycle 1 starts from a flop. Tags hold the whole handle, because the
 index alone does not give it back, and tags and valid bits sit in flops, so an
 invalidation compares every tag in one cycle. Each way carries a faulting bit
 (entry not present or with a reserved bit). A fill that faults may take only an invalid
 way or a faulting way, and is not cached when the set has neither. Other fills
 take the lowest invalid way first and then the way of a per-set round-robin
 pointer, which reset sets to way 0 and each such fill moves to the next way.
+
+.. list-table::
+   :header-rows: 1
+
+   * - handle bit
+     - 6
+     - 7
+     - 8
+     - 9
+     - 10
+     - 11
+     - 12
+     - 13
+     - 14
+     - 15
+   * - set column
+     - 13
+     - 35
+     - 59
+     - 56
+     - 36
+     - 15
+     - 26
+     - 33
+     - 23
+     - 61
 
 Fetches
 -------

@@ -8,8 +8,9 @@ interface specification. The reviewer also recomputed four budgets and found
 them sound: a remapped hit presents ``m_int_valid`` in cycle 5, 16 engines
 give about 0.078 postings a cycle against 0.06 at 100 cycles of memory
 latency, each pipeline stage fits a 2.5 ns cycle, and one AXI ID per engine
-meets the ID rule of atomic transactions. Tests are named with their suite
-(``top`` or ``sys`` under ``dv/irm``) and described in the test plan.
+meets the ID rule of atomic transactions. A later fault, M6, was found in the
+set index. Tests are named with their suite (``top`` or ``sys`` under
+``dv/irm``) and described in the test plan.
 
 .. list-table::
    :header-rows: 1
@@ -70,3 +71,17 @@ meets the ID rule of atomic transactions. Tests are named with their suite
      - The containment table is 32 entries in flops, cleared by reset, and
        no RAM holds control state that reset must clear.
      - sys ``reset_contained_device``
+   * - M6
+     - Eight devices each own an aligned block of 64 handles at 64\ *d* and
+       use vectors 0 to 7. The set index XORed handle bits 5:0, 11:6 and
+       15:12 in the same bit order, so each handle fell in set *v* XOR *d*,
+       eight handles shared each of sets 0 to 7 and every lookup missed.
+       Sixteen devices with 16 vectors in blocks of 64 or 4,096 put 256
+       handles in 16 sets the same way.
+     - medium
+     - Handle bits 5:0 are kept and each of bits 6 to 15 XORs in a skewed
+       column of a fixed table. Over 2 to 64 devices with aligned blocks of
+       4 to 4,096 handles and at most 256 in use, no set holds more than
+       four handles.
+     - tasks ``test_aligned_blocks`` and ``test_layout_family`` of the cache
+       unit testbench
