@@ -261,11 +261,24 @@ the read or write slot of the memory port.
      - 2\ *T*\ :sub:`e` + *T*\ :sub:`p`
 
 Every other interrupt can take from it at most four pipeline entries at two
-cycles each, one re-lookup gap of five cycles, an eighth of a table read and
-of an engine occupancy, one read and one record write on the memory port, and
-two turns of three cycles on ``m_int``. The eighth of an engine occupancy
-holds because at least 11 of the 16 engines are busy whenever ``post_space``
-is low. A command can mark the interrupt's fetch stale during its read issue,
+cycles each, one re-lookup gap of five cycles, an eighth of a table read, a
+sixth of an engine occupancy, one read and one record write on the memory
+port, and two turns of three cycles on ``m_int``.
+
+The sixth of an engine occupancy comes from the posting buffer. When
+``post_space`` is low for want of buffer room, at least 11 of the 16 entries
+hold waiting postings. An entry is freed when an engine takes it, and while an
+engine is idle a posting waits only because its word already has a posting in
+an engine. A posting merges only into one of the same epoch, so a word can
+have one waiting posting in each of the two epochs. Without an epoch flip at
+least 11 engines are therefore busy, but after a completion wait has flipped
+the epoch only 6 need be. For example, six words each have a posting in an
+engine that has issued its AtomicStore, each gets a waiting posting in epoch
+0, and after the flip each gets a waiting posting in epoch 1. The buffer then
+holds 12 waiting postings with 6 engines busy and 10 idle. The bound
+therefore charges each other interrupt a sixth of an engine occupancy.
+
+A command can mark the interrupt's fetch stale during its read issue,
 which costs two more reads, and takes pipeline and memory-port cycles of its
 own.
 

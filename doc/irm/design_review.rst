@@ -8,9 +8,10 @@ interface specification. The reviewer also recomputed four budgets and found
 them sound: a remapped hit presents ``m_int_valid`` in cycle 5, 16 engines
 give about 0.078 postings a cycle against 0.06 at 100 cycles of memory
 latency, each pipeline stage fits a 2.5 ns cycle, and one AXI ID per engine
-meets the ID rule of atomic transactions. A later fault, M6, was found in the
-set index. Tests are named with their suite (``top`` or ``sys`` under
-``dv/irm``) and described in the test plan.
+meets the ID rule of atomic transactions. Two later faults were found, M6 in
+the set index and M7 in the derivation of the completion bound. Tests are
+named with their suite (``top`` or ``sys`` under ``dv/irm``) and described in
+the test plan.
 
 .. list-table::
    :header-rows: 1
@@ -85,3 +86,14 @@ set index. Tests are named with their suite (``top`` or ``sys`` under
        four handles.
      - tasks ``test_aligned_blocks`` and ``test_layout_family`` of the cache
        unit testbench
+   * - M7
+     - The derivation of the completion bound assumed at least 11 busy
+       engines whenever ``post_space`` is low. Six words each with a posting
+       past its AtomicStore, a waiting posting in epoch 0 and, after a
+       completion wait, one in epoch 1 fill 12 buffer entries with only 6
+       engines busy.
+     - low
+     - At least 6 engines are busy when ``post_space`` is low, and each
+       other interrupt is charged a sixth of an engine occupancy, which
+       raises its term in the bound to ⌈11\ *L*/24⌉ + 14\ *R* + 32.
+     - the top-level runs check the bound, and none has exceeded it

@@ -596,7 +596,7 @@ stated in the terms below, which a testbench measures over a run.
 An interrupt accepted in cycle 0 ends, as counted in `Faults`_, no later than
 cycle
 
-    *T* = 7\ *L* + 200\ *R* + 200 + (*N* + *K*)(⌈3\ *L*/8⌉ + 11\ *R* + 30)
+    *T* = 7\ *L* + 200\ *R* + 200 + (*N* + *K*)(⌈11\ *L*/24⌉ + 14\ *R* + 32)
     + *C* (2\ *L* + 16\ *R* + 30), with *R* = *A* + 2.
 
 The first three terms cover the interrupt's own work: the lookup, at most one
