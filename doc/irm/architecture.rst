@@ -107,17 +107,47 @@ produce a message or a posting enters only while ``sk_irm_post`` shows room
 for six more of each (``post_space``). Faults never wait: the log drops what
 it cannot take.
 
-The set index depends on the handle alone. It is the XOR of handle bits 5:0,
-bits 11:6 and bits 15:12 (zero-extended), so the 64 handles of any aligned
-block of 64 fall in 64 different sets, whatever their requesters. The index
-is formed in cycle 0 and held in the stage-1 register ``p1_set``, so the tag
-read of cycle 1 starts from a flop. Tags hold the whole handle, because the
+The set index depends on the handle alone. Handle bits 5:0 are taken as they
+are, and each of bits 6 to 15 that is set XORs a fixed six-bit column into
+them (table below). The 64 handles of any aligned block of 64 therefore fall
+in 64 different sets, whatever their requesters. The columns are skewed, so
+devices that own aligned blocks of 4 to 4,096 handles and use the low vectors
+of their blocks do not pile onto the same few sets. For 2 to 64 such devices
+with at most 256 handles in use, no set holds more than four of them. The
+index is formed in cycle 0 and held in the stage-1 register ``p1_set``, so the
+tag read of cycle 1 starts from a flop. Tags hold the whole handle, because the
 index alone does not give it back, and tags and valid bits sit in flops, so an
 invalidation compares every tag in one cycle. Each way carries a faulting bit
 (entry not present or with a reserved bit). A fill that faults may take only an invalid
 way or a faulting way, and is not cached when the set has neither. Other fills
 take the lowest invalid way first and then the way of a per-set round-robin
 pointer, which reset sets to way 0 and each such fill moves to the next way.
+
+.. list-table::
+   :header-rows: 1
+
+   * - handle bit
+     - 6
+     - 7
+     - 8
+     - 9
+     - 10
+     - 11
+     - 12
+     - 13
+     - 14
+     - 15
+   * - set column
+     - 13
+     - 35
+     - 59
+     - 56
+     - 36
+     - 15
+     - 26
+     - 33
+     - 23
+     - 61
 
 Fetches
 -------
@@ -231,11 +261,24 @@ the read or write slot of the memory port.
      - 2\ *T*\ :sub:`e` + *T*\ :sub:`p`
 
 Every other interrupt can take from it at most four pipeline entries at two
-cycles each, one re-lookup gap of five cycles, an eighth of a table read and
-of an engine occupancy, one read and one record write on the memory port, and
-two turns of three cycles on ``m_int``. The eighth of an engine occupancy
-holds because at least 11 of the 16 engines are busy whenever ``post_space``
-is low. A command can mark the interrupt's fetch stale during its read issue,
+cycles each, one re-lookup gap of five cycles, an eighth of a table read, a
+sixth of an engine occupancy, one read and one record write on the memory
+port, and two turns of three cycles on ``m_int``.
+
+The sixth of an engine occupancy comes from the posting buffer. When
+``post_space`` is low for want of buffer room, at least 11 of the 16 entries
+hold waiting postings. An entry is freed when an engine takes it, and while an
+engine is idle a posting waits only because its word already has a posting in
+an engine. A posting merges only into one of the same epoch, so a word can
+have one waiting posting in each of the two epochs. Without an epoch flip at
+least 11 engines are therefore busy, but after a completion wait has flipped
+the epoch only 6 need be. For example, six words each have a posting in an
+engine that has issued its AtomicStore, each gets a waiting posting in epoch
+0, and after the flip each gets a waiting posting in epoch 1. The buffer then
+holds 12 waiting postings with 6 engines busy and 10 idle. The bound
+therefore charges each other interrupt a sixth of an engine occupancy.
+
+A command can mark the interrupt's fetch stale during its read issue,
 which costs two more reads, and takes pipeline and memory-port cycles of its
 own.
 
