@@ -88,7 +88,7 @@ function automatic longint completion_bound(int others, int commands);
   longint r;
   l = bound_latency;
   r = bound_wait + 2;
-  return 7 * l + 200 * r + 200 + others * ((3 * l + 7) / 8 + 11 * r + 30) +
+  return 7 * l + 200 * r + 200 + others * ((11 * l + 23) / 24 + 14 * r + 32) +
       commands * (2 * l + 16 * r + 30);
 endfunction
 
