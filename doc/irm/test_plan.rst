@@ -32,7 +32,14 @@ Unit benches
        busy, the three source checks, reserved bits, pass-through and
        decoded faults, epochs on the busy bits, and a random phase with
        resets in mid-traffic. Lookups are checked against the window of
-       entry values that the specification allows.
+       entry values that the specification allows. The set index is checked
+       against the bench's own model of the fold: aligned runs of 64 handles
+       owned by requesters 0x0D00 + *k*, the 1,952 layouts of aligned blocks
+       of 4 to 4,096 handles for 2 to 64 devices with at most 256 handles in
+       use (no set above four), and the 8 x 8 and 16 x 16 layouts in blocks
+       of 64 and 4,096 handles filled and looked up again with every second
+       lookup a hit. While a slot is parked, a new miss parks even with an
+       engine free, so the parked slot takes the engine.
    * - ``post``
      - Posting against a memory with real descriptors, both atomics, 1 to
        300 cycles of latency, responses out of order between engines and in
