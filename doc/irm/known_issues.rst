@@ -13,13 +13,8 @@ limit.
 Not run
 -------
 
-- The layout of the remapper (``make pnr BLOCK=irm``) has not been run. The
-  block synthesizes to 91,557 cells (``make synth``), which is past the
-  40,000 cells up to which a block is laid out whole, so it must be laid out
-  at reduced sizes or unit by unit, and the layout settings for either do not
-  exist yet. The equivalence check of a routed netlist, the gate-level test
-  and the start from X in the simulator are not run for the remapper either.
-- The protocol models run outside CI (``make model``).
+- The layout (``make pnr BLOCK=irm``) and the protocol models
+  (``make model``) run outside CI.
 
 Failing tests
 -------------
@@ -29,13 +24,13 @@ None.
 Weaknesses
 ----------
 
-- Mutant rows 34 and 42 are waived with their reasons in
-  ``dv/mutants/README.rst``. Row 42 cannot be decided by any test, because
-  the fault makes one function evaluation take about 4e9 loop steps.
-- The top-level scoreboard cannot always tell which of several pending
-  interrupts of one handle produced an outcome. Where a merge makes this
-  ambiguous, it allows one extra ``LOG_DROPS`` count for each such interrupt
-  and prints that slack with each phase.
+- Mutant rows 34 and 57 are waived with their reasons in
+  ``dv/mutants/README.rst``. Both faults change nothing that an output sees,
+  and neither was proved equivalent.
+- A dropped fault of a posted interrupt cannot be told from a merge at the
+  ports, so the random tests never let one interrupt be able both to post
+  and to fault. An interrupt that the block lost would be taken as merged
+  when a later posting sets its vector in its word.
 - The posting bench checks the posting buffer's occupancy only through upper
   and lower bounds of ``post_space``, and checks oldest-first only in a
   directed test. The cache bench checks a hit against the window of entry
@@ -59,25 +54,28 @@ Weaknesses
 - The memory-port slots take a new request only when empty, so each channel
   carries at most one request every second cycle. The measured posting rate
   meets its target with this limit.
-- A parked slot is looked up again at most once every few cycles, so a burst
-  of parked interrupts drains more slowly than the port rate once an engine
-  frees.
-- The set index XORs the handle's low bits with RID bits 10:8 and 2:0. Where
-  handles follow those RID bits, as with handle *k* owned by RID 0x0D00 + *k*,
-  eight handles share one set of four ways, and remapped hits from 64 such
-  devices fall to 0.137 per cycle in a system-suite probe. The figure of
-  record spreads the devices over bus numbers. The specification allows any
-  caching, so this costs throughput and never correctness.
-- A wait for a fetch engine or a slot has no bound, so the random tests check
-  that every interrupt ends within 8,000 cycles rather than within one table
-  read and two atomics of its entry becoming available.
+- A parked slot is looked up again at most once every few cycles, and while
+  a slot is parked a new miss parks too, even with an engine free, so a
+  burst of parked interrupts drains at about one re-lookup every five cycles
+  once an engine frees.
+- The set index folds handle bits 15:6 into bits 5:0 through a fixed skewed
+  table. No layout of aligned blocks checked by the cache bench puts more
+  than four handles in one set, but other handle patterns can, and then
+  their lookups miss. The specification allows any caching, so this costs
+  throughput and never correctness. The fold is the block's critical path
+  in ``make synth`` (+78.5 ps with wires by fan-out, +16 ps by the layout
+  estimate).
+- The completion bound of the interface is derived from the design and
+  checked in every test, but not proved. It is loose, because its term *K*
+  grows with the interrupt's own lifetime. The scoreboard checks it only for
+  interrupts that saw no refused ``m_int`` presentation, and holds the
+  others to 2,200 cycles (8,000 in the random tests). Dropped faults and
+  containment drops have no end seen at the ports and are not checked.
+  Among identical faults the oldest interrupt is credited, so measured waits
+  are upper estimates.
 - The simulator reports a failure of a bound property of the form
   ``disable iff (!rst_n) a |=> b`` across a reset of one cycle that Verilator
   passes, so the suites hold reset for at least two cycles.
-- The top-level scoreboard keeps an interrupt merged into a posting open
-  until the end of a phase. If its entry then changes, it can claim a later
-  interrupt's message, so the system suite's random test changes no entry
-  while a posted interrupt on it is in flight.
 - The posting model leaves out epochs, the guest's own runs outside
   notifications, more than one descriptor, completion waits and reset. The
   invalidation model has one fetch engine, never evicts, runs one completion
