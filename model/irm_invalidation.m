@@ -40,8 +40,12 @@ type
     failed: boolean;
     result: result_t;
     removed: boolean;
+    alloc: boolean;
   end;
 
+  -- passed holds the slots replayed by the fetch since this one began to
+  -- wait. round robin by slot number never replays such a slot again before
+  -- this one, and the model lets a replay take any other waiting slot
   slot_r: record
     st: slot_state_t;
     rid: rid_t;
@@ -49,6 +53,7 @@ type
     fetch: fetch_t;
     used: boolean;
     epoch: epoch_t;
+    passed: array [slot_t] of boolean;
   end;
 
   -- removed is a checker flag, not design state. a matching invalidation
@@ -88,6 +93,8 @@ var
   pipe: array [stage_t] of op_r;
   slot: array [slot_t] of slot_r;
   fetch: array [fetch_t] of fetch_r;
+  -- cycle of the last re-lookup, 0 once it has left cycle 4
+  relook: 0..4;
   read: array [fetch_t] of read_r;
   post: array [post_t] of post_r;
   delivery: array [epoch_t] of count_t;
@@ -128,6 +135,7 @@ begin
   undefine o.failed;
   undefine o.result;
   undefine o.removed;
+  undefine o.alloc;
 end;
 
 procedure free_slot(s: slot_t);
@@ -138,6 +146,7 @@ begin
   undefine slot[s].fetch;
   undefine slot[s].used;
   undefine slot[s].epoch;
+  undefine slot[s].passed;
 end;
 
 procedure free_fetch(f: fetch_t);
@@ -190,6 +199,14 @@ begin
   inflight[epoch] := inflight[epoch] + 1;
 end;
 
+procedure wait_on(s: slot_t; f: fetch_t);
+begin
+  slot[s].st := S_WAIT;
+  slot[s].fetch := f;
+  fetch[f].waiting[s] := true;
+  for t: slot_t do slot[s].passed[t] := false; endfor;
+end;
+
 procedure strike(r: rid_t);
 begin
   if strikes[r] < THRESHOLD then
@@ -229,6 +246,11 @@ begin
   return f.st != F_IDLE & f.handle = h;
 end;
 
+function joinable(f: fetch_r): boolean;
+begin
+  return f.st = F_READ | f.st = F_FILL;
+end;
+
 function fill_ready(f: fetch_t): boolean;
 begin
   return fetch[f].st = F_FILL & !fetch[f].stale;
@@ -237,7 +259,8 @@ end;
 function replay_ready(s: slot_t): boolean;
 begin
   return slot[s].st = S_WAIT & fetch[slot[s].fetch].st = F_REPLAY &
-         !fetch[slot[s].fetch].stale;
+         !fetch[slot[s].fetch].stale &
+         !exists t: slot_t do fetch[slot[s].fetch].waiting[t] & slot[t].passed[s] endexists;
 end;
 
 function winner(): grant_t;
@@ -245,7 +268,7 @@ begin
   if command = C_INVALIDATE | command = C_FLIP then return G_COMMAND; endif;
   if exists f: fetch_t do fill_ready(f) endexists then return G_FILL; endif;
   if exists s: slot_t do replay_ready(s) endexists then return G_REPLAY; endif;
-  if exists s: slot_t do slot[s].st = S_PARK endexists &
+  if relook = 0 & exists s: slot_t do slot[s].st = S_PARK endexists &
      exists f: fetch_t do fetch[f].st = F_IDLE endexists then
     return G_RELOOKUP;
   endif;
@@ -263,7 +286,7 @@ end;
 -- a clock that would change nothing is not taken
 function moving(): boolean;
 begin
-  return winner() != G_NONE |
+  return winner() != G_NONE | relook != 0 |
          exists k: stage_t do pipe[k].op != OP_NONE endexists |
          exists f: fetch_t do
            (fetch[f].st = F_FILL | fetch[f].st = F_REPLAY) &
@@ -326,35 +349,46 @@ begin
   return n;
 end;
 
--- miss at cycle 4 joins, fetches or parks
-procedure miss(s: slot_t; was_fetch: array [fetch_t] of fetch_r);
+-- miss at cycle 4 joins, fetches or parks. alloc was sampled in cycle 3,
+-- where the design decides
+procedure miss(s: slot_t; was_fetch: array [fetch_t] of fetch_r; alloc: boolean;
+               was_parked: boolean);
 var
+  same: boolean;
   done: boolean;
 begin
+  same := false;
   done := false;
   for f: fetch_t do
-    if !done & open_for(slot[s].handle, was_fetch[f]) then
-      cover "miss joins an open fetch" true;
-      cover "miss joins a fetch that is replaying" was_fetch[f].st = F_REPLAY;
-      slot[s].st := S_WAIT;
-      slot[s].fetch := f;
-      fetch[f].waiting[s] := true;
-      done := true;
+    if open_for(slot[s].handle, was_fetch[f]) then
+      same := true;
+      if alloc | joinable(was_fetch[f]) then
+        cover "miss joins an open fetch" true;
+        cover "miss joins a fetch that is replaying" was_fetch[f].st = F_REPLAY;
+        wait_on(s, f);
+        done := true;
+      else
+        cover "miss parks rather than join a replaying fetch" true;
+      endif;
     endif;
   endfor;
   for f: fetch_t do
-    if !done & was_fetch[f].st = F_IDLE then
+    if !done & !same & alloc & was_fetch[f].st = F_IDLE then
+      if relook != 4 & was_parked then
+        error "a new miss takes a fetch engine while a slot is parked";
+      endif;
       fetch[f].handle := slot[s].handle;
       for t: slot_t do fetch[f].waiting[t] := false; endfor;
-      fetch[f].waiting[s] := true;
       issue_read(f);
-      slot[s].st := S_WAIT;
-      slot[s].fetch := f;
+      wait_on(s, f);
       done := true;
     endif;
   endfor;
   if !done then
+    if relook = 4 then error "a slot parks twice"; endif;
     cover "miss parks" true;
+    cover "miss parks with a fetch engine free"
+      exists f: fetch_t do was_fetch[f].st = F_IDLE endexists;
     slot[s].st := S_PARK;
   endif;
 end;
@@ -392,6 +426,8 @@ procedure clock();
 var
   was_fetch: array [fetch_t] of fetch_r;
   was_contained: array [rid_t] of boolean;
+  was_parked: boolean;
+  hold: boolean;
   next: array [stage_t] of op_r;
   done: boolean;
   s: slot_t;
@@ -399,6 +435,7 @@ var
 begin
   was_fetch := fetch;
   was_contained := contained;
+  was_parked := exists t: slot_t do slot[t].st = S_PARK endexists;
   for k: stage_t do clear_op(next[k]); endfor;
 
   -- cycle 4 result
@@ -416,9 +453,13 @@ begin
         posting(pipe[4].data, slot[s].epoch);
         free_slot(s);
       case R_MISS:
-        miss(s, was_fetch);
+        miss(s, was_fetch, pipe[4].alloc, was_parked);
     endswitch;
   endif;
+
+  -- engines are held for parked slots from their PARK result until their
+  -- re-lookup has left cycle 4, except for the re-lookup itself in cycle 3
+  hold := relook != 0 | exists t: slot_t do slot[t].st = S_PARK endexists;
 
   -- cycle 3 checks
   next[4] := pipe[3];
@@ -439,6 +480,9 @@ begin
       undefine next[4].failed;
       if next[4].result = R_MISS | next[4].result = R_FAULT then
         undefine next[4].data;
+      endif;
+      if next[4].result = R_MISS then
+        next[4].alloc := relook = 3 | !hold;
       endif;
     endalias;
   endif;
@@ -488,9 +532,7 @@ begin
           -- stale is tested here and not at entry, because an invalidation
           -- one stage ahead marks it in the cycle the replay is granted
           cover "replay sent back by a stale mark" true;
-          slot[o.slot].st := S_WAIT;
-          slot[o.slot].fetch := o.fetch;
-          fetch[o.fetch].waiting[o.slot] := true;
+          wait_on(o.slot, o.fetch);
           clear_op(next[2]);
         else
           if o.removed then
@@ -542,6 +584,12 @@ begin
   endif;
 
   -- cycle 0 entry arbiter
+  if relook = 4 then
+    relook := 0;
+  elsif relook != 0 then
+    relook := relook + 1;
+  endif;
+
   switch input.grant
     case G_COMMAND:
       if command = C_INVALIDATE then
@@ -566,9 +614,17 @@ begin
     case G_REPLAY:
       s := input.slot;
       f := slot[s].fetch;
+      cover "replay held back for a slot that waits longer"
+        exists t: slot_t do exists u: slot_t do
+          fetch[f].waiting[t] & fetch[f].waiting[u] & slot[t].passed[u]
+        endexists endexists;
       fetch[f].waiting[s] := false;
+      for t: slot_t do
+        if fetch[f].waiting[t] then slot[t].passed[s] := true; endif;
+      endfor;
       slot[s].st := S_PIPE;
       undefine slot[s].fetch;
+      undefine slot[s].passed;
       next[1].op := OP_REPLAY;
       next[1].slot := s;
       next[1].fetch := f;
@@ -578,6 +634,7 @@ begin
       next[1].removed := fetch[f].removed;
     case G_RELOOKUP:
       s := input.slot;
+      relook := 1;
       slot[s].st := S_PIPE;
       next[1].op := OP_LOOKUP;
       next[1].slot := s;
@@ -635,6 +692,7 @@ begin
     read[f].out := false;
     undefine read[f].sample;
   endfor;
+  relook := 0;
   for p: post_t do free_post(p); endfor;
   for e: epoch_t do
     delivery[e] := 0;
