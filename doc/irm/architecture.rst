@@ -476,8 +476,8 @@ error or runs past five minutes.
      - three slots, one fetch engine, two ways, two handles, two requesters,
        three interrupts, threshold 2, one entry change and one completion
        wait
-     - 697,853
-     - 67 s
+     - 878,715
+     - 110 to 118 s
 
 The posting model checks that no posted vector is lost, that a stored
 vector stays pending until software takes it, that at most one posting per
@@ -495,12 +495,17 @@ The invalidation model checks the completion-wait invariant at every atomic
 issue and every delivery, that no replay or fill carries an entry removed by
 an invalidation ahead of it, that every accepted interrupt is counted once,
 that every waiting slot is on exactly the list of its fetch, one containment
-fault per containment, and that every slot, engine, posting and delivery can
-drain. It has one fetch engine (two in a run without the drain property),
+fault per containment, that a slot parks at most once and only a re-lookup
+takes an engine while a slot is parked, and that every slot, engine, posting
+and delivery can drain. It has one fetch engine (two in a run without the drain property),
 never evicts with two ways (one way in a run without the drain property),
 runs one completion wait, and has no credits, queue depths, fault log,
-posting merges, reserved or range faults, or reset. Six planted faults, among
-them the stale marking of the plan before review (M1), were each caught.
+posting merges, reserved or range faults, or reset. Replays of a fetch take
+any fair order and re-lookups any parked slot, which includes the design's
+round-robin orders; the exact pointers took 271 s, too close to the limit.
+Six planted faults, among them the stale marking of the plan before review
+(M1), were each caught, and so were a new miss taking a freed engine while
+a slot is parked and a re-lookup without its gap.
 
 Writing the models settled the rules below, which the RTL follows:
 
@@ -511,6 +516,8 @@ Writing the models settled the rules below, which the RTL follows:
 - A fetch closes when its list is empty and no replay of it is on the way to
   cycle 1, and a join in its closing cycle keeps it open.
 - Replays enter at least one cycle after their fill's cycle 1.
+- A re-lookup waits until the one before it has left cycle 4, or a slot can
+  park twice.
 - A decided notification waits in the block until its ``m_int`` handshake,
   and issuing the AtomicStore closes merging in the same cycle.
 - The memory must leave a word unchanged when an atomic returns an error.
