@@ -502,7 +502,8 @@ never evicts with two ways (one way in a run without the drain property),
 runs one completion wait, and has no credits, queue depths, fault log,
 posting merges, reserved or range faults, or reset. Replays of a fetch take
 any fair order and re-lookups any parked slot, which includes the design's
-round-robin orders; the exact pointers took 271 s, too close to the limit.
+round-robin orders. A run with the exact pointers took 271 s, too close to
+the limit.
 Six planted faults, among them the stale marking of the plan before review
 (M1), were each caught, and so were a new miss taking a freed engine while
 a slot is parked and a re-lookup without its gap.
