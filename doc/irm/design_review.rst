@@ -8,8 +8,10 @@ interface specification. The reviewer also recomputed four budgets and found
 them sound: a remapped hit presents ``m_int_valid`` in cycle 5, 16 engines
 give about 0.078 postings a cycle against 0.06 at 100 cycles of memory
 latency, each pipeline stage fits a 2.5 ns cycle, and one AXI ID per engine
-meets the ID rule of atomic transactions. Two later faults were found, M6 in
-the set index and M7 in the derivation of the completion bound. Tests are
+meets the ID rule of atomic transactions. Four later faults were found when
+the completion bound was derived and the changed design was reviewed again:
+M6 in the set index, M7 in the derivation of the bound, and M8 and M9, two
+waits without a bound. Tests are
 named with their suite (``top`` or ``sys`` under ``dv/irm``) and described in
 the test plan.
 
@@ -97,3 +99,25 @@ the test plan.
        other interrupt is charged a sixth of an engine occupancy, which
        raises its term in the bound to ⌈11\ *L*/24⌉ + 14\ *R* + 32.
      - the top-level runs check the bound, and none has exceeded it
+   * - M8
+     - Eight fetch engines are busy and slot S parks. An engine frees, and
+       before S's re-lookup reaches cycle 3 a new miss already in the
+       pipeline takes it. Misses keep arriving, so S can lose every freed
+       engine and its interrupt has no completion bound.
+     - medium
+     - While a slot is parked, a re-lookup is in the pipeline or a PARK
+       result is in cycle 4, a new miss parks instead of taking an engine,
+       and only the re-lookup in its cycle 3 may take one. A slot parks at
+       most once.
+     - task ``test_park_priority`` of the cache unit testbench, the bound
+       checker of ``sk_irm_cache``, and the completion bound checked in
+       every top-level test
+   * - M9
+     - Slots waiting on one fetch were replayed lowest first. MSIs of the
+       same handle that keep joining the fetch in lower slots are each
+       replayed ahead of a waiting higher slot, without limit.
+     - low
+     - Replays of a fetch go round robin, from the lowest slot above the
+       one replayed last.
+     - the bound checker of ``sk_irm_cache`` and the completion bound
+       checked in every top-level test
