@@ -73,6 +73,14 @@ Weaknesses
   containment drops have no end seen at the ports and are not checked.
   Among identical faults the oldest interrupt is credited, so measured waits
   are upper estimates.
+- ``sk_irm_post`` and ``sk_irm_cache`` synthesize under 40,000 cells but
+  grow to 48,012 and 59,047 in layout (``make pnr BLOCK=irm``), mostly from
+  hold buffers, because every input of a unit is given only 50 ps after the
+  clock edge. The whole-block timing of the linked unit layouts leaves out
+  the wires between units.
+- The drain proof (``make formal``) cuts the entry RAM's array and leaves
+  every port free. It runs at 4 slots, 2 fetch engines, 2 posting engines
+  and 6 buffer entries, by k-induction at depth 8.
 - The simulator reports a failure of a bound property of the form
   ``disable iff (!rst_n) a |=> b`` across a reset of one cycle that Verilator
   passes, so the suites hold reset for at least two cycles.
