@@ -1,0 +1,1165 @@
+Sikasso address translation cache interface specification
+=========================================================
+
+The address translation cache, ``sk_atc``, sits in a PCIe endpoint with up
+to 64 functions (a physical function and its virtual functions), between the
+device's DMA engines and its transaction layer. Every DMA request of a
+function with ATS enabled is translated from the cache and leaves as a
+translated request. A request that misses makes the block send an ATS
+translation request to the host and wait for its completion. When the host
+denies the access and the function may use the page request interface
+(PRI), the block sends a page request and asks for the translation again
+after a successful response. The host removes cached translations with
+invalidation requests, and the block answers each with an invalidation
+completion once no request can still use what it removed. This document
+specifies everything that can be seen at the ports and registers. The block
+is usable alone and shares nothing with the IOMMU or the interrupt remapper
+at its ports. Every encoding is the block's own.
+
+The block has one clock, ``clk``, at 400 MHz and one synchronous active-low
+reset, ``rst_n``. All ports are synchronous to ``clk``. Cycle numbers count
+rising edges of ``clk``. Cycle 0 of a request is the cycle at whose end
+``s_dma_valid`` and ``s_dma_ready`` are both high, and "presented in cycle
+n" means that the output valid is high during cycle n.
+
+Addresses are byte addresses of 64 bits. A page is 4 KiB, and a page
+address is an address with bits 11:0 dropped (52 bits). A function is named
+by its 6-bit number, and a request's PASID fields are its PASID valid bit
+and its 20-bit PASID. Two PASID fields are equal when both valid bits are 0,
+or when both are 1 and the PASIDs are equal.
+
+Ports
+-----
+
+Every port except ``dma_room``, ``s_cpl``, ``s_apb`` and ``irq`` is a
+valid/ready channel. A transfer happens at a rising edge where both are
+high. A sender that raises valid keeps it high, with its payload unchanged,
+until the transfer, and valid never waits for ready. This holds for the
+block's outputs and is required of its inputs. Reset is the only exception
+(see `Reset`_).
+
+.. list-table:: Ports
+   :header-rows: 1
+
+   * - port
+     - direction
+     - width
+     - meaning
+   * - ``clk``
+     - in
+     - 1
+     - clock
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``s_dma_valid``, ``s_dma_ready``
+     - in, out
+     - 1, 1
+     - DMA request handshake
+   * - ``s_dma_tag``
+     - in
+     - 8
+     - tag of the request
+   * - ``s_dma_func``
+     - in
+     - 6
+     - function
+   * - ``s_dma_pasid_valid``, ``s_dma_pasid``
+     - in
+     - 1, 20
+     - PASID fields
+   * - ``s_dma_priv``
+     - in
+     - 1
+     - privileged access
+   * - ``s_dma_exec``
+     - in
+     - 1
+     - execute access
+   * - ``s_dma_addr``
+     - in
+     - 64
+     - untranslated address of the first byte
+   * - ``s_dma_len``
+     - in
+     - 13
+     - length in bytes, 1 to 4096
+   * - ``s_dma_write``
+     - in
+     - 1
+     - 1 write, 0 read
+   * - ``dma_room``
+     - out
+     - 64
+     - bit *f* is set while function *f* may present a request
+   * - ``m_dma_valid``, ``m_dma_ready``
+     - out, in
+     - 1, 1
+     - forwarded request handshake
+   * - ``m_dma_tag``, ``m_dma_func``
+     - out
+     - 8, 6
+     - tag and function of the request
+   * - ``m_dma_pasid_valid``, ``m_dma_pasid``
+     - out
+     - 1, 20
+     - PASID fields of the request, unchanged
+   * - ``m_dma_priv``, ``m_dma_exec``
+     - out
+     - 1, 1
+     - privileged and execute, unchanged
+   * - ``m_dma_addr``
+     - out
+     - 64
+     - translated or untranslated address
+   * - ``m_dma_len``, ``m_dma_write``
+     - out
+     - 13, 1
+     - length and direction, unchanged
+   * - ``m_dma_translated``
+     - out
+     - 1
+     - address type: 1 translated, 0 untranslated
+   * - ``m_dma_nosnoop``
+     - out
+     - 1
+     - no-snoop attribute
+   * - ``m_abort_valid``, ``m_abort_ready``
+     - out, in
+     - 1, 1
+     - aborted request handshake
+   * - ``m_abort_tag``, ``m_abort_func``
+     - out
+     - 8, 6
+     - tag and function of the request
+   * - ``m_abort_code``
+     - out
+     - 4
+     - fault code (see `Fault codes`_)
+   * - ``s_cpl_valid``
+     - in
+     - 1
+     - a forwarded read has ended
+   * - ``s_cpl_tag``
+     - in
+     - 8
+     - tag of that read
+   * - ``m_ats_req_valid``, ``m_ats_req_ready``
+     - out, in
+     - 1, 1
+     - translation request handshake
+   * - ``m_ats_req_tag``
+     - out
+     - 10
+     - translation tag
+   * - ``m_ats_req_func``
+     - out
+     - 6
+     - function
+   * - ``m_ats_req_pasid_valid``, ``m_ats_req_pasid``
+     - out
+     - 1, 20
+     - PASID fields
+   * - ``m_ats_req_priv``, ``m_ats_req_exec``
+     - out
+     - 1, 1
+     - privileged and execute requested
+   * - ``m_ats_req_page``
+     - out
+     - 52
+     - page address to translate
+   * - ``m_ats_req_nw``
+     - out
+     - 1
+     - no-write
+   * - ``s_ats_cpl_valid``, ``s_ats_cpl_ready``
+     - in, out
+     - 1, 1
+     - translation completion handshake
+   * - ``s_ats_cpl_tag``, ``s_ats_cpl_func``
+     - in
+     - 10, 6
+     - translation tag and function being completed
+   * - ``s_ats_cpl_status``
+     - in
+     - 3
+     - completion status
+   * - ``s_ats_cpl_page``
+     - in
+     - 52
+     - translated address, bits 63:12
+   * - ``s_ats_cpl_size``
+     - in
+     - 6
+     - size of the translation, log2 of bytes
+   * - ``s_ats_cpl_r``, ``s_ats_cpl_w``
+     - in
+     - 1, 1
+     - read and write permitted
+   * - ``s_ats_cpl_u``
+     - in
+     - 1
+     - untranslated access only
+   * - ``s_ats_cpl_n``
+     - in
+     - 1
+     - no-snoop
+   * - ``s_ats_cpl_exec``
+     - in
+     - 1
+     - execute permitted
+   * - ``s_ats_cpl_priv``
+     - in
+     - 1
+     - privileged only
+   * - ``s_ats_cpl_rsvd``
+     - in
+     - 4
+     - reserved bits of the completion, as received
+   * - ``s_inv_valid``, ``s_inv_ready``
+     - in, out
+     - 1, 1
+     - invalidation request handshake
+   * - ``s_inv_func``
+     - in
+     - 6
+     - function
+   * - ``s_inv_itag``
+     - in
+     - 5
+     - invalidation tag
+   * - ``s_inv_pasid_valid``, ``s_inv_pasid``
+     - in
+     - 1, 20
+     - PASID fields
+   * - ``s_inv_all_pasids``
+     - in
+     - 1
+     - invalidate every PASID of the function
+   * - ``s_inv_page``
+     - in
+     - 52
+     - base of the range, bits 63:12
+   * - ``s_inv_size``
+     - in
+     - 6
+     - size of the range, log2 of bytes
+   * - ``m_inv_cpl_valid``, ``m_inv_cpl_ready``
+     - out, in
+     - 1, 1
+     - invalidation completion handshake
+   * - ``m_inv_cpl_func``
+     - out
+     - 6
+     - function
+   * - ``m_inv_cpl_itags``
+     - out
+     - 32
+     - bit *i* completes invalidation tag *i*
+   * - ``m_prq_valid``, ``m_prq_ready``
+     - out, in
+     - 1, 1
+     - page request handshake
+   * - ``m_prq_func``
+     - out
+     - 6
+     - function
+   * - ``m_prq_pasid_valid``, ``m_prq_pasid``
+     - out
+     - 1, 20
+     - PASID fields
+   * - ``m_prq_priv``, ``m_prq_exec``
+     - out
+     - 1, 1
+     - privileged and execute access
+   * - ``m_prq_page``
+     - out
+     - 52
+     - page address
+   * - ``m_prq_read``, ``m_prq_write``
+     - out
+     - 1, 1
+     - access requested
+   * - ``m_prq_index``
+     - out
+     - 9
+     - page request group index
+   * - ``m_prq_last``
+     - out
+     - 1
+     - last request of the group, always 1
+   * - ``s_prg_valid``, ``s_prg_ready``
+     - in, out
+     - 1, 1
+     - page group response handshake
+   * - ``s_prg_func``
+     - in
+     - 6
+     - function
+   * - ``s_prg_pasid_valid``, ``s_prg_pasid``
+     - in
+     - 1, 20
+     - PASID fields
+   * - ``s_prg_index``
+     - in
+     - 9
+     - page request group index
+   * - ``s_prg_code``
+     - in
+     - 4
+     - response code
+   * - ``s_apb_*``
+     - completer
+     -
+     - register port (see `Register port, s_apb`_)
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt of the block's own events
+
+DMA request port, ``s_dma``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The bytes of a request lie in one page: ``s_dma_addr[11:0]`` plus
+``s_dma_len`` is at most 4096. The block does not check this, and it
+translates the page of the first byte.
+
+Each accepted request holds one of 64 request slots until it leaves. A
+function may hold at most ``SLOT_LIMIT`` slots (16 at reset). ``dma_room``
+is a registered output, and bit *f* is set when function *f* holds fewer
+slots than its limit and a slot is free, counting the request accepted in
+the cycle before. The DMA side raises ``s_dma_valid`` for a request of
+function *f* only in a cycle in which ``dma_room[f]`` is set. Once raised,
+the request is kept on the port as the handshake rules require, and the
+bit stays set until the request is accepted unless software lowers
+``SLOT_LIMIT``.
+
+``s_dma_ready`` is registered and depends on no input of the same cycle. It
+is low while no slot is free, in a cycle whose pipeline entry is given to an
+internal operation (a fill, a replay, a re-lookup or an invalidation scan),
+and during reset. It never depends on a fault or on the fault log. A request
+accepted while its function's bit of ``dma_room`` is low breaks the rule
+above. The block then holds it outside the slots and keeps ``s_dma_ready``
+low until its function has room and the request has taken a slot, so the
+port stalls and no function ever holds more slots than its limit.
+
+A tag names one request of the whole DMA side, across functions. A tag is in
+use from the handshake of its request on ``s_dma`` until the request's
+``m_abort`` handshake, the ``m_dma`` handshake of a forwarded write, or the
+``s_cpl`` of a forwarded read, and the DMA side never presents a request
+with a tag in use. The tag may be presented again from the cycle after.
+
+Forwarded requests, ``m_dma``, and aborts, ``m_abort``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every accepted request leaves exactly once, either forwarded on ``m_dma`` or
+aborted on ``m_abort``, and its slot is free from the cycle after. Each port
+carries at most one request a cycle, and the two ports may each carry one in
+the same cycle. A forwarded request carries every field it came with except
+the address, the address type and the no-snoop attribute (see
+`Translation`_). An aborted request carries its fault code, and its fault is
+logged (see `Fault log`_).
+
+The transaction layer sends posted requests and messages on the link in the
+order of their handshakes on ``m_dma`` (writes), ``m_inv_cpl`` and
+``m_prq``. An invalidation completion therefore pushes every write that was
+forwarded before it.
+
+Read completions, ``s_cpl``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The DMA side reports every forwarded read, translated or not, exactly once on
+``s_cpl`` after its completion has ended, with all its data or with an
+error. The report comes in a cycle after the read's ``m_dma`` handshake. The
+block takes ``s_cpl`` in every cycle, and it ignores a report whose tag has
+no forwarded read waiting for one.
+
+Host message ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Translation requests are non-posted, and the transaction layer ends every
+one with exactly one completion on ``s_ats_cpl``. When the host does not
+answer, that completion carries the transaction layer's own
+completion-timeout status. The transaction layer is reset together with the
+block. ``s_ats_cpl_ready``, ``s_inv_ready`` and ``s_prg_ready`` are high in
+every cycle outside reset. In particular an invalidation request is never
+held back by a drain, because a read's completion data may not pass a
+posted request on the link and a drain may wait for such a read.
+
+Register port, ``s_apb``
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``s_apb`` is an APB4 completer with ``psel``, ``penable``, ``pwrite``,
+``paddr`` (12 bits), ``pwdata`` (32), ``pstrb`` (4), ``pprot`` (3),
+``pready``, ``prdata`` (32) and ``pslverr``, each with the prefix ``s_apb_``.
+``pready`` is high in every cycle outside reset, so every transfer takes the
+two cycles of its setup and access phases. A read returns the register as it
+was in the setup phase. A write updates the register at the end of the
+access phase, and only the bytes whose ``pstrb`` bit is set are written.
+``pprot`` is ignored. An access to an offset that is not in the register map,
+or with ``paddr[1:0]`` not zero, completes with ``pslverr`` high, has no
+effect, and reads as 0. Writes to read-only registers and fields are ignored
+without an error.
+
+Interrupt, ``irq``
+~~~~~~~~~~~~~~~~~~
+
+``irq`` is a level output. It is high while ``STATUS.FAULT_PENDING`` and
+``IRQ_ENABLE.FAULT`` are both 1, or ``STATUS.OVERFLOW`` and
+``IRQ_ENABLE.OVERFLOW`` are both 1. It follows a change of either register
+within two cycles.
+
+Requests and order
+------------------
+
+Requests of one function keep PCIe order within the function. For two
+requests A and B of one function, with A accepted first, B leaves (has its
+``m_dma`` or ``m_abort`` handshake) in a later cycle than A when:
+
+- both are writes,
+- both are reads, or
+- A is a write and B is a read.
+
+A write may leave before an earlier read of its function. Requests of
+different functions carry no order, so a hit of one function may leave
+before a miss of another that was accepted earlier. An abort keeps the same
+place in the order as a forward would, so the two ports together keep the
+order above.
+
+Translation
+-----------
+
+A request of a function whose ``FUNC_CFG.ATS_EN`` is 0 is forwarded with its
+address unchanged, ``m_dma_translated`` 0 and ``m_dma_nosnoop`` 0, and uses
+no translation. The other requests are translated from the cache.
+
+A translation covers a naturally aligned range of 2\ :sup:`s` bytes, *s*
+from 12 to 52, for one function and one set of PASID fields. It carries a
+translated base and the bits R (read), W (write), X (execute), P
+(privileged only), U (untranslated only) and N (no-snoop). The cache holds
+translations of every size, and a request hits when a cached translation of
+its function and PASID fields covers its page.
+
+A translation allows a request when each of these holds:
+
+- a read needs R and a write needs W,
+- a request with ``s_dma_exec`` 1 needs X,
+- a request with ``s_dma_priv`` 0 needs P to be 0.
+
+A translation with R and W both 0 allows nothing and is called denied. A
+request that a translation allows is forwarded. With U 0 its address is the
+translated base with the low *s* bits of the request's address,
+``m_dma_translated`` is 1 and ``m_dma_nosnoop`` is N. With U 1 the address
+is unchanged, ``m_dma_translated`` is 0 and ``m_dma_nosnoop`` is 0, and the
+host translates the request itself.
+
+A request that hits, is allowed, and has no earlier request of its function
+that it must follow still waiting is presented on ``m_dma`` no later than
+cycle 5 when ``m_dma`` carries nothing else. A request of a function with ATS
+disabled meets the same limit.
+
+Misses and translation requests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A request that misses needs a translation request, which asks for the
+request's page with its function, PASID fields, privileged and execute
+bits, and with no-write set for a read and clear for a write. The block has
+32 translation slots, and each open slot has sent, or will send, one
+translation request on ``m_ats_req``.
+
+A request that needs a translation joins an open slot when the slot's
+function, PASID fields, page, privileged and execute bits equal its own and,
+for a write, the slot's no-write is 0. A read may join a slot of either
+no-write setting. A write never joins a slot with no-write set, so it takes
+its own slot even while a read's translation request for the page is open.
+Otherwise the request takes a free slot when its function holds fewer open
+slots than ``XLATE_CAP`` (8 at reset). If it cannot, it parks and is looked
+up again later. Parked requests are looked up again in round robin, and a
+parked request may then hit, join a slot or take one.
+
+A translation tag holds the slot number in bits 4:0 and a generation in bits
+9:5, which advances each time the slot is taken. A completion matches the
+open slot whose tag and function equal the completion's ``s_ats_cpl_tag``
+and ``s_ats_cpl_func``. A slot stays open until its completion arrives.
+
+Translation completions
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Completion status (``s_ats_cpl_status``)
+   :header-rows: 1
+
+   * - value
+     - status
+     - outcome for the requests waiting on the slot
+   * - 0
+     - success
+     - the translation is filled and the requests are replayed
+   * - 1
+     - unsupported request
+     - abort with XLATE_UR
+   * - 4
+     - completer abort
+     - abort with XLATE_CA
+   * - 7
+     - completion timeout, from the transaction layer
+     - abort with XLATE_CT
+   * - other
+     - malformed
+     - abort with XLATE_MALFORMED
+
+The data fields of a completion are used only with status success. Such a
+completion is malformed, and its requests abort with XLATE_MALFORMED, when
+any of these holds:
+
+- ``s_ats_cpl_size`` is below 12 or above 52,
+- ``s_ats_cpl_page`` is not aligned to the size (bits *s*\ -13 to 0 not
+  zero),
+- ``s_ats_cpl_rsvd`` is not zero.
+
+A completion is handled in this order. A completion that matches no open
+slot is dropped and logged as CPL_UNEXPECTED. A completion for a slot that
+has timed out (see `Translation timeout`_) frees the slot and is dropped
+without a record. A completion for a slot that an invalidation marked stale
+(see `Invalidation`_) frees the slot and is dropped, and its waiting
+requests need a new translation. Otherwise the status and the checks above
+decide. Every matching completion frees its slot, and a completion that
+aborts its requests fills nothing.
+
+A successful completion describes the range of 2\ :sup:`s` bytes that
+contains the slot's page, with translated base ``s_ats_cpl_page`` and the
+permission bits of the completion. The translation is filled into the cache,
+and each waiting request is then replayed with it. A replay never misses.
+A replayed request that the translation allows is forwarded. One that it does
+not allow needs a page request when its function has ``FUNC_CFG.PRI_EN`` 1
+and a nonzero ``FUNC_CFG.PRQ_ALLOC``, and it has not had a page request
+before. Otherwise it aborts with PERMISSION.
+
+A fill replaces every cached translation of the same function and PASID
+fields that covers the slot's page, so a page is never cached twice by
+fills. A denied translation is filled like any other.
+
+Hits that are not allowed
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A request that hits a translation which does not allow it needs a
+translation request of its own, exactly as if it had missed (an upgrade).
+The usual case is a write to a page cached read-only. Until the upgrade's
+completion is filled, other requests keep using the cached translation, and
+the fill of the upgrade then replaces it. A request that was denied by its
+own replay does not send an upgrade.
+
+Translation timeout
+~~~~~~~~~~~~~~~~~~~
+
+A translation slot times out when its completion has not arrived
+``XLATE_TIMEOUT`` cycles after its ``m_ats_req`` handshake. The timeout
+fires no earlier than that and at most 64 cycles later. Its waiting requests
+then abort with XLATE_TIMEOUT. The slot stays open, and counted against its
+function's cap, until its completion arrives, and that completion fills
+nothing. An ``XLATE_TIMEOUT`` of 0 disables the timeout.
+
+Page requests
+~~~~~~~~~~~~~
+
+A request that needs a page request joins an open page request group when the
+group's function, PASID fields, page, privileged and execute bits equal its
+own and, for a write, the group asked for write. A read may join a group of
+either kind. Otherwise the request takes a free group when its function has
+fewer open groups than ``FUNC_CFG.PRQ_ALLOC``, or waits until one is free.
+The block has 32 groups. Each group is one page request on ``m_prq`` with
+``m_prq_last`` 1, ``m_prq_read`` set for a read and ``m_prq_write`` set for
+a write. The page request group index holds the group number in bits 4:0
+and a generation in bits 8:5, which advances each time the group is taken.
+
+A response matches the open group whose index and function equal
+``s_prg_index`` and ``s_prg_func``. A response that matches no open group, or
+whose PASID fields differ from the group's, is dropped and logged as
+PRG_UNEXPECTED. A matching response closes the group and decides for every
+request that joined it:
+
+.. list-table:: Page group response code (``s_prg_code``)
+   :header-rows: 1
+
+   * - value
+     - response
+     - outcome
+   * - 0
+     - success
+     - each request needs a new translation and is looked up again
+   * - 1
+     - invalid request
+     - each request aborts with PRQ_INVALID
+   * - 15
+     - response failure
+     - each request aborts with PRQ_FAILURE, and the function's
+       ``FUNC_CFG.PRI_STOPPED`` is set
+   * - other
+     - treated as response failure
+     - as response failure
+
+A request that has had a page request and is then not allowed by the
+translation it asked for again aborts with PERMISSION.
+
+A group that has no response ``PRQ_TIMEOUT`` cycles after its ``m_prq``
+handshake times out, no earlier than that and at most 64 cycles later. Its
+requests abort with PRQ_TIMEOUT, the group is freed, and the function's
+``FUNC_CFG.PRI_STOPPED`` is set. A late response then finds no open group
+with its index, because the function can open no group until software
+clears the status. A ``PRQ_TIMEOUT`` of 0 disables the timeout.
+
+PRI stopped
+~~~~~~~~~~~
+
+While ``FUNC_CFG.PRI_STOPPED`` of a function is 1, every request of the
+function that needs a page request aborts with PRI_STOPPED, including one
+that waits for a free group, and the block sends no page request for it.
+Groups that were already open stay open and end by their response or
+timeout. Software clears the status by writing 1 to it. It must do so only
+after the host will send no further response for the function's earlier
+groups, because a response that arrives after its group's index has been
+taken again by the same function would be matched to the new group.
+
+Invalidation
+------------
+
+An invalidation request removes cached translations of one function. Its
+range is the naturally aligned block of 2\ :sup:`size` bytes that contains
+``s_inv_page``: address bits below the size are ignored, a size below 12 is
+taken as 12, and a size of 63 covers every address. A cached translation is
+removed when its range overlaps the request's range and its PASID fields
+match:
+
+.. list-table:: PASID match of an invalidation
+   :header-rows: 1
+
+   * - ``s_inv_all_pasids``
+     - ``s_inv_pasid_valid``
+     - translations removed
+   * - 1
+     - any
+     - every translation of the function in the range, with or without a
+       PASID
+   * - 0
+     - 1
+     - translations whose PASID fields equal the request's
+   * - 0
+     - 0
+     - translations without a PASID
+
+The block may remove more than a request asks for. It also marks stale every
+open translation slot that the request matches by function, PASID fields and
+the slot's page. A stale slot fills nothing, its completion is dropped when
+it arrives, and each of its requests that has not yet been replayed needs a
+new translation, asked for after the invalidation has taken effect.
+
+Queue and overflow
+~~~~~~~~~~~~~~~~~~
+
+Accepted invalidation requests enter a queue of 32. An invalidation request
+that finds the queue full is still accepted. Its invalidation tag is
+recorded for its function, and the next group of requests that the block
+takes from the queue also removes every translation of that function and
+marks every open translation slot of the function stale. Overflow never
+loses an invalidation tag and never holds ``s_inv``.
+
+The block takes every queued request into one batch at a time. A batch
+applies its requests to the cache and to the translation slots, and then
+waits until every request that holds a translation from before the batch
+has left, and every such read that was forwarded has had its ``s_cpl``
+(the drain). The next batch may be applied during a drain, but its drain
+starts only after the drain before it has ended.
+
+A request that holds a translation from before a batch, but still waits
+behind an earlier request of its function when the batch has been applied,
+gives up that translation. It is looked up again once no earlier request of
+its function holds it back, so the drain never waits for it. A drain
+therefore waits only for requests that are free to leave, and for forwarded
+reads. It never waits for a translation completion or a page response,
+because the host may hold those back until it has the invalidation
+completion.
+
+Completion
+~~~~~~~~~~
+
+When a batch's drain has ended, the block sends one completion on
+``m_inv_cpl`` for each function that has requests in the batch, with the
+invalidation tag of each of those requests set in ``m_inv_cpl_itags``.
+Completions of one function are sent in the order of their batches, and
+completions of different functions in any order. A function that reuses an
+invalidation tag before its completion gets both requests answered by one
+completion that carries the bit once, or by two, one for each batch.
+
+When the completion of an invalidation request I of function *f* has its
+handshake on ``m_inv_cpl``, these hold for every translation removed by I,
+that is every translation that covers part of I's range with matching PASID
+fields, and that the host sent before I:
+
+- no request has a later ``m_dma`` handshake with that translation,
+- every read forwarded with it has had its ``s_cpl``,
+- every write forwarded with it had its ``m_dma`` handshake earlier,
+- no completion that I passed on the link fills the cache, and none
+  carries a request that is forwarded later.
+
+A translation that the host sent after I is not affected by it.
+
+A single-page invalidation request accepted while no batch is in progress,
+with nothing to drain and ``m_inv_cpl_ready`` high, has its completion
+presented on ``m_inv_cpl`` no later than 16 cycles after its handshake.
+
+ATS disable
+~~~~~~~~~~~
+
+Clearing ``FUNC_CFG.ATS_EN`` removes every cached translation of the function
+and marks every open translation slot of the function stale, as an
+overflowed invalidation does, but sends no completion.
+``FUNC_CFG.FLUSH_BUSY`` is 1 from the write until the removal has passed
+every entry, and a write that sets ``ATS_EN`` while ``FLUSH_BUSY`` is 1
+leaves ``ATS_EN`` at 0.
+
+The enable is read each time a request enters the lookup pipeline (its first
+lookup, a re-lookup or a replay). A request that enters after the write is
+forwarded untranslated, and one that waits on a translation slot or a page
+request group is forwarded untranslated when it is replayed or looked up
+again. A request that already holds a translation may still be forwarded
+with it. Open slots and groups end by their completions, responses or
+timeouts as before. Software that needs no translated request of the
+function after the disable must stop the function's DMA first.
+
+Faults
+------
+
+Every accepted request ends exactly once: forwarded on ``m_dma``, or aborted
+on ``m_abort`` with a fault. Every abort, and every dropped completion or
+response listed below, is one fault, which is recorded, merged into a
+record, or dropped and counted (see `Fault log`_).
+
+Fault codes
+~~~~~~~~~~~
+
+.. list-table:: Fault codes
+   :header-rows: 1
+
+   * - code
+     - name
+     - cause
+   * - 1
+     - XLATE_UR
+     - translation completion with status unsupported request
+   * - 2
+     - XLATE_CA
+     - translation completion with status completer abort
+   * - 3
+     - XLATE_CT
+     - translation completion with the transaction layer's
+       completion-timeout status
+   * - 4
+     - XLATE_MALFORMED
+     - malformed translation completion
+   * - 5
+     - XLATE_TIMEOUT
+     - no translation completion within ``XLATE_TIMEOUT``
+   * - 6
+     - PERMISSION
+     - access not allowed, and no page request is possible or one was
+       already made
+   * - 7
+     - PRQ_INVALID
+     - page group response invalid request
+   * - 8
+     - PRQ_FAILURE
+     - page group response failure
+   * - 9
+     - PRQ_TIMEOUT
+     - no page group response within ``PRQ_TIMEOUT``
+   * - 10
+     - PRI_STOPPED
+     - a page request is needed while the function's PRI is stopped
+   * - 11
+     - CPL_UNEXPECTED
+     - translation completion that matches no open slot
+   * - 12
+     - PRG_UNEXPECTED
+     - page group response that matches no open group, or whose PASID
+       fields differ
+
+Codes 1 to 10 are request faults and appear on ``m_abort_code``. Codes 11 and
+12 are message faults and have no request.
+
+Fault log
+~~~~~~~~~
+
+The block keeps a queue of 16 fault records. Software reads the oldest record
+through ``FAULT_REC0`` to ``FAULT_REC3`` and removes it by writing
+``FAULT_POP``. Record word *k* is bits 32\ *k*\ +31 to 32\ *k* of the
+record.
+
+.. list-table:: Fault record (128 bits)
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 7:0
+     - CODE
+     - fault code
+   * - 15:8
+     - REPEAT
+     - faults merged into this record after the first, up to 255
+   * - 21:16
+     - FUNC
+     - function
+   * - 22
+     - PASID_VALID
+     - request's PASID valid bit, or the response's for PRG_UNEXPECTED
+   * - 23
+     - WRITE
+     - the request was a write
+   * - 24
+     - PRIV
+     - request's privileged bit
+   * - 25
+     - EXEC
+     - request's execute bit
+   * - 30:26
+     -
+     - 0
+   * - 31
+     - VALID
+     - the window shows a record (reads of the window only)
+   * - 51:32
+     - PASID
+     - request's PASID, or the response's for PRG_UNEXPECTED
+   * - 63:52
+     -
+     - 0
+   * - 73:64
+     - TAG
+     - request faults: the DMA tag; CPL_UNEXPECTED: the translation tag;
+       PRG_UNEXPECTED: the group index
+   * - 75:74
+     -
+     - 0
+   * - 127:76
+     - PAGE
+     - request faults: the request's page address; message faults: 0
+
+A request fault enters the log in the cycle of its ``m_abort`` handshake.
+Message faults enter when their completion or response is accepted, and each
+of the two kinds holds one fault until the log takes it. When several faults
+arrive in one cycle they enter in the order request fault, CPL_UNEXPECTED,
+PRG_UNEXPECTED, and a message fault that finds the held fault of its kind
+still waiting is dropped as if the queue were full.
+
+A fault with the same CODE, FUNC and PAGE as the newest record in the queue
+is merged into it by incrementing REPEAT, and its other fields are not
+recorded. A record whose REPEAT is 255 takes no more merges, and a record
+that software has read through ``FAULT_REC0`` takes no more merges, so a
+read record never changes before it is removed. A fault that is not merged
+takes a new record. When all 16 records are taken, the fault is dropped,
+``FAULT_DROPS`` counts it and ``STATUS.OVERFLOW`` is set. A full log never
+holds a port, a slot or the lookup pipeline.
+
+Registers
+---------
+
+.. list-table:: Register map
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - VERSION
+     - RO
+     - 0x00010000
+     - version
+   * - 0x004
+     - STATUS
+     - RO, W1C
+     - 0
+     - bit 0 OVERFLOW (W1C), bit 1 FAULT_PENDING (RO, the fault queue is
+       not empty), bit 2 INV_BUSY (RO, an invalidation request is queued,
+       applied or draining), bits 12:8 FAULT_COUNT (RO, records in the
+       queue, 0 to 16)
+   * - 0x008
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - bit 0 FAULT, bit 1 OVERFLOW
+   * - 0x00C
+     - FAULT_DROPS
+     - RO, a write clears
+     - 0
+     - faults dropped, saturating at 0xFFFFFFFF
+   * - 0x010
+     - SLOT_LIMIT
+     - RW
+     - 16
+     - bits 6:0, request slots a function may hold; 0 acts as 1 and values
+       above 64 as 64
+   * - 0x014
+     - XLATE_CAP
+     - RW
+     - 8
+     - bits 5:0, translation slots a function may hold open; 0 acts as 1
+       and values above 32 as 32
+   * - 0x018
+     - XLATE_TIMEOUT
+     - RW
+     - 0x00010000
+     - translation timeout in cycles, 0 disables
+   * - 0x01C
+     - PRQ_TIMEOUT
+     - RW
+     - 0x00400000
+     - page request timeout in cycles, 0 disables
+   * - 0x020
+     - FAULT_REC0
+     - RO
+     - 0
+     - record bits 31:0 of the oldest record
+   * - 0x024
+     - FAULT_REC1
+     - RO
+     - 0
+     - record bits 63:32
+   * - 0x028
+     - FAULT_REC2
+     - RO
+     - 0
+     - record bits 95:64
+   * - 0x02C
+     - FAULT_REC3
+     - RO
+     - 0
+     - record bits 127:96
+   * - 0x030
+     - FAULT_POP
+     - WO
+     - 0
+     - any write removes the oldest record, none when the queue is empty
+   * - 0x040
+     - PRI_STOPPED_LO
+     - RO
+     - 0
+     - bit *f* is ``FUNC_CFG[f].PRI_STOPPED`` for functions 0 to 31
+   * - 0x044
+     - PRI_STOPPED_HI
+     - RO
+     - 0
+     - the same for functions 32 to 63
+   * - 0x400 + 4\ *f*
+     - FUNC_CFG[*f*]
+     - RW, RO, W1C
+     - 0
+     - bit 0 ATS_EN, bit 1 PRI_EN, bits 13:8 PRQ_ALLOC (RW); bit 16
+       PRI_STOPPED (W1C); bit 17 FLUSH_BUSY (RO)
+
+The fault window reads as 0 while the queue is empty. Bits outside the
+listed fields read as 0 and ignore writes. ``FUNC_CFG.PRQ_ALLOC`` is the
+number of page request groups the function may hold open. Values above 32
+act as 32, and a function with ``PRQ_ALLOC`` 0 is treated as having PRI
+disabled. A write to ``SLOT_LIMIT``, ``XLATE_CAP`` or ``PRQ_ALLOC`` below a
+function's present use takes nothing away, and the function takes no more
+until its use falls below the new value. A timeout register that changes
+applies to the slots and groups that time out after the write.
+
+Reset
+-----
+
+The block has one clock domain and one reset. While ``rst_n`` is low,
+``s_dma_ready``, ``dma_room``, ``m_dma_valid``, ``m_abort_valid``,
+``m_ats_req_valid``, ``s_ats_cpl_ready``, ``s_inv_ready``,
+``m_inv_cpl_valid``, ``m_prq_valid``, ``s_prg_ready``, ``s_apb_pready`` and
+``irq`` are low, so no port transfers, and ``s_cpl`` is ignored. Reset
+empties every request slot, translation slot, page request group, cache
+entry, invalidation queue and batch and the fault queue, and sets every
+register to its reset value, so ATS and PRI are disabled for every function.
+Requests accepted before reset are lost without an ``m_dma`` or ``m_abort``
+handshake and without a record. Invalidation requests accepted before reset
+get no completion.
+
+The transaction layer is reset together with the block, so no translation
+completion or page group response arrives for a request sent before reset,
+and the block keeps no record of them. Translation tags and group indexes
+start again from generation 0. A completion or response that does arrive
+after reset matches no open slot or group and is logged as unexpected. The
+block may accept a request, an invalidation, a completion, a response or an
+APB access in the first cycle after ``rst_n`` returns high.
+
+Bounds
+------
+
+The bounds below are checked by the testbench in every run. They use these
+quantities, which the testbench measures over the run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - symbol
+     - meaning
+   * - *T*\ :sub:`x`
+     - ``XLATE_TIMEOUT``, or *L* when it is 0
+   * - *T*\ :sub:`p`
+     - ``PRQ_TIMEOUT`` (the request bound does not hold while it is 0)
+   * - *L*
+     - longest time from an ``m_ats_req`` handshake to the ``s_ats_cpl``
+       handshake with its tag and function
+   * - *W*
+     - longest run of cycles in which one of ``m_dma``, ``m_abort``,
+       ``m_ats_req``, ``m_prq`` and ``m_inv_cpl`` has valid high and ready
+       low
+   * - *R*
+     - longest time from a read's ``m_dma`` handshake to its ``s_cpl``
+   * - *S*, *C*, *G*
+     - ``SLOT_LIMIT``, ``XLATE_CAP`` and the function's ``PRQ_ALLOC``, after
+       the rules above for 0 and large values
+   * - *i*\ (Q)
+     - number of invalidation requests of Q's function accepted, and clears
+       of its ``ATS_EN``, between Q's acceptance and its end
+   * - *n*\ :sub:`1`, *n*\ :sub:`2`
+     - number of invalidation requests in the batch in progress when an
+       invalidation request is accepted (0 if none), and in its own batch
+
+Requests
+~~~~~~~~
+
+A request makes at most 3 + *i*\ (Q) translation requests of its own and at
+most one page request. Only a request that is not allowed by a translation
+it asked for makes a page request, and after its page request a request that
+is not allowed aborts. A request gives up a translation at a batch at most
+once, because after that it is free to leave.
+
+A request Q accepted in cycle *t*\ :sub:`Q` ends, on ``m_dma`` or
+``m_abort``, by cycle *E*\ (Q):
+
+::
+
+   A_x  = (ceil(S / C) + 2) * (L   + 2 W + 1024)
+   A_p  = (ceil(S / G) + 2) * (T_p + 2 W + 1024)
+   own  = (3 + i(Q)) * (T_x + A_x + 64) + (T_p + A_p + 64) + 64 (W + 1) + 256
+   E(Q) = max(t_Q, E_prev(Q)) + own
+
+where *E*\ :sub:`prev`\ (Q) is the latest end cycle of the requests of Q's
+function that Q must follow (see `Requests and order`_), or 0 if there are
+none. The term *A*\ :sub:`x` bounds the wait for a translation slot and the
+send of its request, *A*\ :sub:`p` the same for a page request group, and
+the last two terms the passes through the pipeline and the wait on
+``m_dma`` or ``m_abort``. A request of a function without PRI drops the
+page request term, and a request of a function with ATS disabled at its
+lookup ends within 64 (*W* + 1) + 256 cycles of *max*\ (*t*\ :sub:`Q`,
+*E*\ :sub:`prev`\ (Q)).
+
+Invalidations
+~~~~~~~~~~~~~
+
+An invalidation request accepted in cycle *t* has the ``m_inv_cpl``
+handshake that carries its tag by cycle:
+
+::
+
+   D      = 64 (W + 1) + R + 64
+   E_inv  = t + 1024 (n_1 + n_2 + 2) + 2 D + 128 (W + 1) + 64
+
+with *n*\ :sub:`1` and *n*\ :sub:`2` at most 32 each. The bound depends only
+on the port stalls of ``m_dma`` and ``m_inv_cpl`` and on read completions,
+and not on any translation completion or page response.
+
+Outcomes where operations meet
+------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - operations
+     - outcome
+   * - two requests of different functions
+     - order free
+   * - a write and an earlier read of one function
+     - order free
+   * - a read and an earlier write, or two requests of one kind, of one
+       function
+     - the later one leaves in a later cycle
+   * - lookup and an invalidation of its page
+     - a lookup that reads the cache before the invalidation clears the
+       entry may use it, and the completion then waits for that request as
+       in `Completion`_; a later lookup misses
+   * - replay and an invalidation of its page
+     - a replay that reads its slot before the slot is marked stale carries
+       the translation and the completion waits for it; a later one needs a
+       new translation
+   * - fill and an invalidation of its page
+     - an invalidation applied before the fill writes marks the slot stale
+       and the fill writes nothing; one applied after removes the filled
+       entry
+   * - two fills of one page
+     - the later fill replaces the earlier translation
+   * - completion and an invalidation that passed it on the link
+     - the slot is stale, the completion is dropped and fills nothing, and
+       its requests ask again
+   * - completion and its slot's timeout
+     - a completion accepted before the timeout fires is used; a later one
+       frees the slot, fills nothing and is not logged; in the 64 cycles of
+       the timeout window either may happen
+   * - completion with an unknown tag and function
+     - dropped, CPL_UNEXPECTED
+   * - page response and its group's timeout
+     - a response accepted before the timeout fires is used; a later one is
+       dropped as PRG_UNEXPECTED
+   * - page response with an unknown index or another PASID
+     - dropped, PRG_UNEXPECTED
+   * - write that misses while a read's translation request for the page
+       is open
+     - the write does not join it and opens a slot with no-write 0; both
+       completions fill and the later one stays
+   * - read that misses while a write's translation request for the page
+       is open
+     - the read joins it
+   * - write that hits a read-only translation
+     - upgrade: a new translation request with no-write 0, whose fill
+       replaces the entry
+   * - two requests needing the same translation
+     - joined into one translation request when the rules of
+       `Misses and translation requests`_ allow, otherwise two
+   * - two requests needing the same page request
+     - joined into one group when the rules of `Page requests`_ allow,
+       otherwise two groups
+   * - invalidation and a request that waits behind an earlier request
+       waiting on a page request
+     - the request gives up its translation and is looked up again when it
+       is free to leave; the completion does not wait for it
+   * - invalidation and a request waiting on a page request
+     - the request holds no translation and is not waited for
+   * - invalidation and an open page request group of its page
+     - the group is not affected
+   * - invalidation and a forwarded read of its page without ``s_cpl``
+     - the completion waits for the ``s_cpl``
+   * - invalidation that finds the queue full
+     - accepted, and its function is removed whole by the next batch
+   * - two invalidation requests with one tag of one function
+     - answered by one completion with the bit set once, or by two
+   * - ATS disabled with requests in flight
+     - as in `ATS disable`_
+   * - ATS enabled again while ``FLUSH_BUSY`` is 1
+     - the write leaves ``ATS_EN`` at 0
+   * - PRI_STOPPED set with requests waiting for a free group
+     - they abort with PRI_STOPPED
+   * - PRI_STOPPED cleared with groups of the function open
+     - no effect on them
+   * - fault and the newest record, equal CODE, FUNC and PAGE
+     - merged, unless REPEAT is 255 or the record has been read through
+       ``FAULT_REC0``
+   * - fault with the queue full
+     - merged if it can be, otherwise dropped and counted
+   * - ``FAULT_POP`` and a fault in the same cycle
+     - the pop removes the oldest record and the fault is recorded as if the
+       pop came first
+   * - reset and outstanding translation requests, page requests or
+       invalidations
+     - forgotten; no completion or response comes for them, and no
+       invalidation completion is sent
+   * - APB write of a register and an operation that reads it
+     - the operation sees the old or the new value, whichever the cycle gives
