@@ -326,10 +326,10 @@ The bytes of a request lie in one page: ``s_dma_addr[11:0]`` plus
 translates the page of the first byte.
 
 Each accepted request holds one of 64 request slots until it leaves. A
-function may hold at most ``SLOT_LIMIT`` slots (16 at reset). ``dma_room``
-is a registered output, and bit *f* is set when function *f* holds fewer
-slots than its limit and a slot is free, counting the request accepted in
-the cycle before. The DMA side raises ``s_dma_valid`` for a request of
+function may hold at most ``SLOT_LIMIT`` slots. ``dma_room`` is a registered
+output. Bit *f* is set in a cycle when function *f* holds fewer slots than
+its limit and a slot is free, counting every request accepted up to the
+cycle before. The DMA side raises ``s_dma_valid`` for a request of
 function *f* only in a cycle in which ``dma_room[f]`` is set. Once raised,
 the request is kept on the port as the handshake rules require, and the
 bit stays set until the request is accepted unless software lowers
@@ -376,7 +376,7 @@ block takes ``s_cpl`` in every cycle, and it ignores a report whose tag has
 no forwarded read waiting for one.
 
 Host message ports
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+~~~~~~~~~~~~~~~~~~
 
 Translation requests are non-posted, and the transaction layer ends every
 one with exactly one completion on ``s_ats_cpl``. When the host does not
@@ -413,7 +413,7 @@ within two cycles.
 Requests and order
 ------------------
 
-Requests of one function keep PCIe order within the function. For two
+For two
 requests A and B of one function, with A accepted first, B leaves (has its
 ``m_dma`` or ``m_abort`` handshake) in a later cycle than A when:
 
@@ -468,20 +468,24 @@ bits, and with no-write set for a read and clear for a write. The block has
 32 translation slots, and each open slot has sent, or will send, one
 translation request on ``m_ats_req``.
 
-A request that needs a translation joins an open slot when the slot's
-function, PASID fields, page, privileged and execute bits equal its own and,
-for a write, the slot's no-write is 0. A read may join a slot of either
+A slot is open from the request that takes it until its completion arrives.
+A request that needs a translation joins an open slot that is neither stale
+(see `Invalidation`_) nor timed out, when the slot's function, PASID fields,
+page, privileged and execute bits equal its own and, for a write, the
+slot's no-write is 0. A read may join a slot of either
 no-write setting. A write never joins a slot with no-write set, so it takes
 its own slot even while a read's translation request for the page is open.
 Otherwise the request takes a free slot when its function holds fewer open
-slots than ``XLATE_CAP`` (8 at reset). If it cannot, it parks and is looked
+slots than ``XLATE_CAP``. If it cannot, it parks and is looked
 up again later. Parked requests are looked up again in round robin, and a
 parked request may then hit, join a slot or take one.
 
 A translation tag holds the slot number in bits 4:0 and a generation in bits
 9:5, which advances each time the slot is taken. A completion matches the
 open slot whose tag and function equal the completion's ``s_ats_cpl_tag``
-and ``s_ats_cpl_func``. A slot stays open until its completion arrives.
+and ``s_ats_cpl_func``. A slot counts against its function's cap from the
+request that takes it until its completion has been handled and its last
+waiting request has been replayed.
 
 Translation completions
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -519,21 +523,20 @@ any of these holds:
 
 A completion is handled in this order. A completion that matches no open
 slot is dropped and logged as CPL_UNEXPECTED. A completion for a slot that
-has timed out (see `Translation timeout`_) frees the slot and is dropped
-without a record. A completion for a slot that an invalidation marked stale
-(see `Invalidation`_) frees the slot and is dropped, and its waiting
-requests need a new translation. Otherwise the status and the checks above
-decide. Every matching completion frees its slot, and a completion that
-aborts its requests fills nothing.
+has timed out (see `Translation timeout`_) is dropped without a record. A
+completion for a slot that an invalidation marked stale is dropped whatever
+its status, and each request still waiting on the slot needs a new
+translation. Otherwise
+the status and the checks above decide. A completion that aborts its requests fills nothing.
 
 A successful completion describes the range of 2\ :sup:`s` bytes that
 contains the slot's page, with translated base ``s_ats_cpl_page`` and the
 permission bits of the completion. The translation is filled into the cache,
 and each waiting request is then replayed with it. A replay never misses.
 A replayed request that the translation allows is forwarded. One that it does
-not allow needs a page request when its function has ``FUNC_CFG.PRI_EN`` 1
-and a nonzero ``FUNC_CFG.PRQ_ALLOC``, and it has not had a page request
-before. Otherwise it aborts with PERMISSION.
+not allow needs a page request when its function has PRI enabled
+(``FUNC_CFG.PRI_EN`` 1 and ``FUNC_CFG.PRQ_ALLOC`` not 0) and it has not had
+a page request before. Otherwise it aborts with PERMISSION.
 
 A fill replaces every cached translation of the same function and PASID
 fields that covers the slot's page, so a page is never cached twice by
@@ -575,7 +578,8 @@ and a generation in bits 8:5, which advances each time the group is taken.
 A response matches the open group whose index and function equal
 ``s_prg_index`` and ``s_prg_func``. A response that matches no open group, or
 whose PASID fields differ from the group's, is dropped and logged as
-PRG_UNEXPECTED. A matching response closes the group and decides for every
+PRG_UNEXPECTED, and the group stays open. A matching response closes the
+group and decides for every
 request that joined it:
 
 .. list-table:: Page group response code (``s_prg_code``)
@@ -594,15 +598,12 @@ request that joined it:
      - response failure
      - each request aborts with PRQ_FAILURE, and the function's
        ``FUNC_CFG.PRI_STOPPED`` is set
-   * - other
-     - treated as response failure
+   * - 2 to 14
+     - reserved
      - as response failure
 
-A request that has had a page request and is then not allowed by the
-translation it asked for again aborts with PERMISSION.
-
 A group that has no response ``PRQ_TIMEOUT`` cycles after its ``m_prq``
-handshake times out, no earlier than that and at most 64 cycles later. Its
+handshake times out, within the same window as a translation slot. Its
 requests abort with PRQ_TIMEOUT, the group is freed, and the function's
 ``FUNC_CFG.PRI_STOPPED`` is set. A late response then finds no open group
 with its index, because the function can open no group until software
@@ -615,7 +616,8 @@ While ``FUNC_CFG.PRI_STOPPED`` of a function is 1, every request of the
 function that needs a page request aborts with PRI_STOPPED, including one
 that waits for a free group, and the block sends no page request for it.
 Groups that were already open stay open and end by their response or
-timeout. Software clears the status by writing 1 to it. It must do so only
+timeout. A request that waits for a free group aborts with PERMISSION if its
+function's PRI is disabled meanwhile. Software clears the status by writing 1 to it. It must do so only
 after the host will send no further response for the function's earlier
 groups, because a response that arrives after its group's index has been
 taken again by the same function would be matched to the new group.
@@ -649,26 +651,29 @@ match:
 
 The block may remove more than a request asks for. It also marks stale every
 open translation slot that the request matches by function, PASID fields and
-the slot's page. A stale slot fills nothing, its completion is dropped when
-it arrives, and each of its requests that has not yet been replayed needs a
-new translation, asked for after the invalidation has taken effect.
+the slot's page. A stale slot fills nothing. Its requests stay with it until
+its completion arrives or it times out, and its completion is then dropped,
+so each request that had not been replayed before the slot was marked needs
+a new translation, asked for after the invalidation has taken effect. A
+slot can be marked stale until its last replay has read it.
 
 Queue and overflow
 ~~~~~~~~~~~~~~~~~~
 
 Accepted invalidation requests enter a queue of 32. An invalidation request
 that finds the queue full is still accepted. Its invalidation tag is
-recorded for its function, and the next group of requests that the block
-takes from the queue also removes every translation of that function and
-marks every open translation slot of the function stale. Overflow never
+recorded for its function, and the next batch (see below) also removes
+every translation of that function and marks every open translation slot of
+the function stale. Overflow never
 loses an invalidation tag and never holds ``s_inv``.
 
-The block takes every queued request into one batch at a time. A batch
-applies its requests to the cache and to the translation slots, and then
-waits until every request that holds a translation from before the batch
-has left, and every such read that was forwarded has had its ``s_cpl``
-(the drain). The next batch may be applied during a drain, but its drain
-starts only after the drain before it has ended.
+The block takes every queued request into one batch. A batch applies its
+requests to the cache and to the translation slots, and then waits until
+every request that holds a translation from before the batch has left, and
+every such read that was forwarded has had its ``s_cpl`` (the drain). The
+next batch is taken from the queue once the drain of the batch before it
+has started, and it may be applied during that drain, but its own drain
+starts only after that drain has ended.
 
 A request that holds a translation from before a batch, but still waits
 behind an earlier request of its function when the batch has been applied,
@@ -695,9 +700,9 @@ handshake on ``m_inv_cpl``, these hold for every translation removed by I,
 that is every translation that covers part of I's range with matching PASID
 fields, and that the host sent before I:
 
-- no request has a later ``m_dma`` handshake with that translation,
+- no request has its ``m_dma`` handshake with that translation in the same
+  or a later cycle,
 - every read forwarded with it has had its ``s_cpl``,
-- every write forwarded with it had its ``m_dma`` handshake earlier,
 - no completion that I passed on the link fills the cache, and none
   carries a request that is forwarded later.
 
@@ -846,7 +851,8 @@ record.
 
 A request fault enters the log in the cycle of its ``m_abort`` handshake.
 Message faults enter when their completion or response is accepted, and each
-of the two kinds holds one fault until the log takes it. When several faults
+of the two kinds holds one fault until the log takes it. Record fields that
+do not apply to a fault are 0. When several faults
 arrive in one cycle they enter in the order request fault, CPL_UNEXPECTED,
 PRG_UNEXPECTED, and a message fault that finds the held fault of its kind
 still waiting is dropped as if the queue were full.
@@ -960,9 +966,8 @@ Registers
 
 The fault window reads as 0 while the queue is empty. Bits outside the
 listed fields read as 0 and ignore writes. ``FUNC_CFG.PRQ_ALLOC`` is the
-number of page request groups the function may hold open. Values above 32
-act as 32, and a function with ``PRQ_ALLOC`` 0 is treated as having PRI
-disabled. A write to ``SLOT_LIMIT``, ``XLATE_CAP`` or ``PRQ_ALLOC`` below a
+number of page request groups the function may hold open, and values above
+32 act as 32. A write to ``SLOT_LIMIT``, ``XLATE_CAP`` or ``PRQ_ALLOC`` below a
 function's present use takes nothing away, and the function takes no more
 until its use falls below the new value. A timeout register that changes
 applies to the slots and groups that time out after the write.
@@ -985,16 +990,15 @@ get no completion.
 The transaction layer is reset together with the block, so no translation
 completion or page group response arrives for a request sent before reset,
 and the block keeps no record of them. Translation tags and group indexes
-start again from generation 0. A completion or response that does arrive
-after reset matches no open slot or group and is logged as unexpected. The
-block may accept a request, an invalidation, a completion, a response or an
+start again from generation 0, and a completion or response that arrives
+after reset anyway is matched like any other. The block may accept a request, an invalidation, a completion, a response or an
 APB access in the first cycle after ``rst_n`` returns high.
 
 Bounds
 ------
 
-The bounds below are checked by the testbench in every run. They use these
-quantities, which the testbench measures over the run:
+The bounds below hold in every run. They use these quantities, measured over
+the run:
 
 .. list-table::
    :header-rows: 1
@@ -1021,8 +1025,9 @@ quantities, which the testbench measures over the run:
      - number of invalidation requests of Q's function accepted, and clears
        of its ``ATS_EN``, between Q's acceptance and its end
    * - *n*\ :sub:`1`, *n*\ :sub:`2`
-     - number of invalidation requests in the batch in progress when an
-       invalidation request is accepted (0 if none), and in its own batch
+     - number of invalidation requests in the batch that has been taken but
+       has not started its drain when an invalidation request is accepted
+       (0 if none), and in the request's own batch
 
 Requests
 ~~~~~~~~
@@ -1038,19 +1043,20 @@ A request Q accepted in cycle *t*\ :sub:`Q` ends, on ``m_dma`` or
 
 ::
 
+   P    = 32 S + 64
    A_x  = (ceil(S / C) + 2) * (L   + 2 W + 1024)
    A_p  = (ceil(S / G) + 2) * (T_p + 2 W + 1024)
-   own  = (3 + i(Q)) * (T_x + A_x + 64) + (T_p + A_p + 64) + 64 (W + 1) + 256
+   own  = (3 + i(Q)) * (T_x + A_x + P) + (T_p + A_p + P) + 2 P + 64 (W + 1)
    E(Q) = max(t_Q, E_prev(Q)) + own
 
 where *E*\ :sub:`prev`\ (Q) is the latest end cycle of the requests of Q's
 function that Q must follow (see `Requests and order`_), or 0 if there are
-none. The term *A*\ :sub:`x` bounds the wait for a translation slot and the
-send of its request, *A*\ :sub:`p` the same for a page request group, and
-the last two terms the passes through the pipeline and the wait on
-``m_dma`` or ``m_abort``. A request of a function without PRI drops the
-page request term, and a request of a function with ATS disabled at its
-lookup ends within 64 (*W* + 1) + 256 cycles of *max*\ (*t*\ :sub:`Q`,
+none. *P* bounds the wait for one pass through the lookup pipeline,
+*A*\ :sub:`x` the wait for a translation slot and the send of its request,
+*A*\ :sub:`p` the same for a page request group, and the last term the wait
+on ``m_dma`` or ``m_abort``. For a function without PRI the page request
+term is left out, and a request of a function with ATS disabled at its
+lookup ends within *P* + 64 (*W* + 1) cycles of *max*\ (*t*\ :sub:`Q`,
 *E*\ :sub:`prev`\ (Q)).
 
 Invalidations
@@ -1062,7 +1068,7 @@ handshake that carries its tag by cycle:
 ::
 
    D      = 64 (W + 1) + R + 64
-   E_inv  = t + 1024 (n_1 + n_2 + 2) + 2 D + 128 (W + 1) + 64
+   E_inv  = t + 1024 (n_1 + n_2 + 2) + 3 D + 192 (W + 1) + 64
 
 with *n*\ :sub:`1` and *n*\ :sub:`2` at most 32 each. The bound depends only
 on the port stalls of ``m_dma`` and ``m_inv_cpl`` and on read completions,
@@ -1095,6 +1101,10 @@ Outcomes where operations meet
      - an invalidation applied before the fill writes marks the slot stale
        and the fill writes nothing; one applied after removes the filled
        entry
+   * - invalidation between a fill and the replays of its slot
+     - the filled entry is removed; replays that read the slot after it is
+       marked stale need a new translation, and the completion waits for
+       the earlier ones
    * - two fills of one page
      - the later fill replaces the earlier translation
    * - completion and an invalidation that passed it on the link
@@ -1139,6 +1149,8 @@ Outcomes where operations meet
      - the completion waits for the ``s_cpl``
    * - invalidation that finds the queue full
      - accepted, and its function is removed whole by the next batch
+   * - invalidation completions of different functions
+     - order free
    * - two invalidation requests with one tag of one function
      - answered by one completion with the bit set once, or by two
    * - ATS disabled with requests in flight
@@ -1154,6 +1166,13 @@ Outcomes where operations meet
        ``FAULT_REC0``
    * - fault with the queue full
      - merged if it can be, otherwise dropped and counted
+   * - write of ``FAULT_DROPS`` and a dropped fault in the same cycle
+     - the counter becomes 1
+   * - write of 1 to ``STATUS.OVERFLOW`` and a dropped fault in the same
+       cycle
+     - the bit stays set
+   * - PRI disabled with requests waiting for a free group
+     - they abort with PERMISSION
    * - ``FAULT_POP`` and a fault in the same cycle
      - the pop removes the oldest record and the fault is recorded as if the
        pop came first
