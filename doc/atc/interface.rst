@@ -33,7 +33,7 @@ Ports
 
 Every port except ``dma_room``, ``s_cpl``, ``s_apb`` and ``irq`` is a
 valid/ready channel. A transfer happens at a rising edge where both are
-high. A sender that raises valid keeps it high, with its payload unchanged,
+high, and on ``s_dma`` only where ``dma_room[s_dma_func]`` is high as well. A sender that raises valid keeps it high, with its payload unchanged,
 until the transfer, and valid never waits for ready. This holds for the
 block's outputs and is required of its inputs. Reset is the only exception
 (see `Reset`_).
@@ -329,20 +329,17 @@ Each accepted request holds one of 64 request slots until it leaves. A
 function may hold at most ``SLOT_LIMIT`` slots. ``dma_room`` is a registered
 output. Bit *f* is set in a cycle when function *f* holds fewer slots than
 its limit and a slot is free, counting every request accepted up to the
-cycle before. The DMA side raises ``s_dma_valid`` for a request of
-function *f* only in a cycle in which ``dma_room[f]`` is set. Once raised,
-the request is kept on the port as the handshake rules require, and the
-bit stays set until the request is accepted unless software lowers
-``SLOT_LIMIT``.
+cycle before. A request of function *f* transfers at an edge where
+``s_dma_valid``, ``s_dma_ready`` and ``dma_room[f]`` are all high. A request
+presented while its function has no room therefore waits on the port, and
+every other function waits behind it, so the DMA side presents a request
+only for a function whose bit is set. Once that bit is set it stays set
+until the request transfers, unless software lowers ``SLOT_LIMIT``.
 
 ``s_dma_ready`` is registered and depends on no input of the same cycle. It
-is low while no slot is free, in a cycle whose pipeline entry is given to an
-internal operation (a fill, a replay, a re-lookup or an invalidation scan),
-and during reset. It never depends on a fault or on the fault log. A request
-accepted while its function's bit of ``dma_room`` is low breaks the rule
-above. The block then holds it outside the slots and keeps ``s_dma_ready``
-low until its function has room and the request has taken a slot, so the
-port stalls and no function ever holds more slots than its limit.
+is low in a cycle whose pipeline entry is given to an internal operation (a
+fill, a replay, a re-lookup or an invalidation scan) and during reset. It
+never depends on a fault or on the fault log.
 
 A tag names one request of the whole DMA side, across functions. A tag is in
 use from the handshake of its request on ``s_dma`` until the request's
@@ -519,6 +516,8 @@ any of these holds:
 - ``s_ats_cpl_size`` is below 12 or above 52,
 - ``s_ats_cpl_page`` is not aligned to the size (bits *s*\ -13 to 0 not
   zero),
+- ``s_ats_cpl_page`` bits 51:40 are not zero, because translated addresses
+  have 52 bits,
 - ``s_ats_cpl_rsvd`` is not zero.
 
 A completion is handled in this order. A completion that matches no open
@@ -590,7 +589,8 @@ request that joined it:
      - outcome
    * - 0
      - success
-     - each request needs a new translation and is looked up again
+     - each request is looked up again, and every open translation slot of
+       the group's function, PASID fields and page takes no more joins
    * - 1
      - invalid request
      - each request aborts with PRQ_INVALID

@@ -10,6 +10,8 @@
 `define ATC_ADDR_W 64
 `define ATC_PAGE_W 52
 `define ATC_PAGE_SHIFT 12
+`define ATC_PA_W 52
+`define ATC_PA_PAGE_W 40
 `define ATC_LEN_W 13
 `define ATC_LEN_MAX 13'd4096
 `define ATC_XTAG_W 10
