@@ -702,11 +702,11 @@ fields, and that the host sent before I:
 
 - no request has its ``m_dma`` handshake with that translation in the same
   or a later cycle,
-- every read forwarded with it has had its ``s_cpl``,
-- no completion that I passed on the link fills the cache, and none
-  carries a request that is forwarded later.
+- every read forwarded with it has had its ``s_cpl``.
 
-A translation that the host sent after I is not affected by it.
+This includes a translation whose completion I passed on the link, whether
+that completion arrives before or after the invalidation completion. A
+translation that the host sent after I is not affected by I.
 
 A single-page invalidation request accepted while no batch is in progress,
 with nothing to drain and ``m_inv_cpl_ready`` high, has its completion
@@ -969,8 +969,9 @@ listed fields read as 0 and ignore writes. ``FUNC_CFG.PRQ_ALLOC`` is the
 number of page request groups the function may hold open, and values above
 32 act as 32. A write to ``SLOT_LIMIT``, ``XLATE_CAP`` or ``PRQ_ALLOC`` below a
 function's present use takes nothing away, and the function takes no more
-until its use falls below the new value. A timeout register that changes
-applies to the slots and groups that time out after the write.
+until its use falls below the new value. A change of a timeout register
+applies from the cycle after the write to the slots and groups already
+open.
 
 Reset
 -----
