@@ -18,8 +18,8 @@ at its ports. Every encoding is the block's own.
 
 The block has one clock, ``clk``, at 400 MHz and one synchronous active-low
 reset, ``rst_n``. All ports are synchronous to ``clk``. Cycle numbers count
-rising edges of ``clk``. Cycle 0 of a request is the cycle at whose end
-``s_dma_valid`` and ``s_dma_ready`` are both high, and "presented in cycle
+rising edges of ``clk``. Cycle 0 of a request is the cycle at whose end it
+transfers on ``s_dma``, and "presented in cycle
 n" means that the output valid is high during cycle n.
 
 Addresses are byte addresses of 64 bits. A page is 4 KiB, and a page
@@ -1125,7 +1125,7 @@ Outcomes where operations meet
    * - write that misses while a read's translation request for the page
        is open
      - the write does not join it and opens a slot with no-write 0; both
-       completions fill and the later one stays
+       completions fill, and the translation filled last stays cached
    * - read that misses while a write's translation request for the page
        is open
      - the read joins it
