@@ -338,7 +338,9 @@ until the request transfers, unless software lowers ``SLOT_LIMIT``.
 
 ``s_dma_ready`` is registered and depends on no input of the same cycle. It
 is low in a cycle whose pipeline entry is given to an internal operation (a
-fill, a replay, a re-lookup or an invalidation scan) and during reset. It
+fill, a replay, a re-lookup or an invalidation scan), in the second cycle
+after each fill enters, whose entry is left empty for the fill's write, and
+during reset. It
 never depends on a fault or on the fault log.
 
 A tag names one request of the whole DMA side, across functions. A tag is in
@@ -468,13 +470,11 @@ translation request on ``m_ats_req``.
 A slot is open from the request that takes it until its completion arrives.
 A request that needs a translation joins an open slot that is neither stale
 (see `Invalidation`_) nor timed out, when the slot's function, PASID fields,
-page, privileged and execute bits equal its own and, for a write, the
-slot's no-write is 0. A read may join a slot of either
-no-write setting. A write never joins a slot with no-write set, so it takes
-its own slot even while a read's translation request for the page is open.
-Otherwise the request takes a free slot when its function holds fewer open
-slots than ``XLATE_CAP``. If it cannot, it parks and is looked
-up again later. Parked requests are looked up again in round robin, and a
+page, privileged bit, execute bit and no-write bit equal its own. A write
+therefore never joins a read's translation request, and a read never joins
+a write's. Otherwise the request takes a free slot when its function holds
+fewer open slots than ``XLATE_CAP``. If it cannot, it parks and is looked up
+again later. Parked requests are looked up again in round robin, and a
 parked request may then hit, join a slot or take one.
 
 A translation tag holds the slot number in bits 4:0 and a generation in bits
@@ -524,8 +524,7 @@ A completion is handled in this order. A completion that matches no open
 slot is dropped and logged as CPL_UNEXPECTED. A completion for a slot that
 has timed out (see `Translation timeout`_) is dropped without a record. A
 completion for a slot that an invalidation marked stale is dropped whatever
-its status, and each request still waiting on the slot needs a new
-translation. Otherwise
+its status, and the slot asks again (see `Invalidation`_). Otherwise
 the status and the checks above decide. A completion that aborts its requests fills nothing.
 
 A successful completion describes the range of 2\ :sup:`s` bytes that
@@ -651,36 +650,40 @@ match:
 
 The block may remove more than a request asks for. It also marks stale every
 open translation slot that the request matches by function, PASID fields and
-the slot's page. A stale slot fills nothing. Its requests stay with it until
-its completion arrives or it times out, and its completion is then dropped,
-so each request that had not been replayed before the slot was marked needs
-a new translation, asked for after the invalidation has taken effect. A
-slot can be marked stale until its last replay has read it.
+the slot's page. A slot can be marked stale until its last replay has read
+it. A stale slot fills nothing, and its completion is dropped whatever its
+status. Once its completion has arrived, and no fill or replay of it is
+still in the pipeline, a stale slot with requests still waiting on it sends
+a new translation request for its page with a new tag, and those requests
+stay with it. A request whose replay read the slot before it was marked
+keeps the translation it carries.
 
 Queue and overflow
 ~~~~~~~~~~~~~~~~~~
 
-Accepted invalidation requests enter a queue of 32. An invalidation request
-that finds the queue full is still accepted. Its invalidation tag is
-recorded for its function, and the next batch (see below) also removes
-every translation of that function and marks every open translation slot of
-the function stale. Overflow never
-loses an invalidation tag and never holds ``s_inv``.
+The invalidation queue has 32 places. An accepted invalidation request keeps
+its place until its completion has been sent. A request that finds every
+place taken, by queued, applied or draining requests, is still accepted. Its
+invalidation tag is recorded for its function, and the next batch (see
+below) also removes every translation of that function and marks every open
+translation slot of the function stale. Overflow never loses an
+invalidation tag and never holds ``s_inv``.
 
 The block takes every queued request into one batch. A batch applies its
-requests to the cache and to the translation slots, and then waits until
-every request that holds a translation from before the batch has left, and
-every such read that was forwarded has had its ``s_cpl`` (the drain). The
-next batch is taken from the queue once the drain of the batch before it
-has started, and it may be applied during that drain, but its own drain
-starts only after that drain has ended.
+requests to the cache and to the translation slots. Its drain starts once it
+has been applied and the drain of the batch before it has ended, and it
+waits until every request that took its translation before the drain
+started has left, and every such read that was forwarded has had its
+``s_cpl``. The next batch is taken from the queue once the drain of the
+batch before it has started, and it may be applied during that drain.
 
-A request that holds a translation from before a batch, but still waits
-behind an earlier request of its function when the batch has been applied,
-gives up that translation. It is looked up again once no earlier request of
-its function holds it back, so the drain never waits for it. A drain
-therefore waits only for requests that are free to leave, and for forwarded
-reads. It never waits for a translation completion or a page response,
+A request that took its translation before a drain started, and is not free
+to leave when the drain starts or when its lookup or replay ends after
+that, gives up the translation. A request is free to leave when no earlier
+request of its function that it must follow is still waiting. A request that
+gave up is looked up again once it is free to leave, so the drain never
+waits for it. A drain therefore waits only for requests that are free to
+leave, and for forwarded reads. It never waits for a translation completion or a page response,
 because the host may hold those back until it has the invalidation
 completion.
 
@@ -1110,7 +1113,7 @@ Outcomes where operations meet
      - the later fill replaces the earlier translation
    * - completion and an invalidation that passed it on the link
      - the slot is stale, the completion is dropped and fills nothing, and
-       its requests ask again
+       the slot asks again
    * - completion and its slot's timeout
      - a completion accepted before the timeout fires is used; a later one
        frees the slot, fills nothing and is not logged; in the 64 cycles of
@@ -1128,7 +1131,7 @@ Outcomes where operations meet
        completions fill, and the translation filled last stays cached
    * - read that misses while a write's translation request for the page
        is open
-     - the read joins it
+     - the read does not join it and opens a slot with no-write 1
    * - write that hits a read-only translation
      - upgrade: a new translation request with no-write 0, whose fill
        replaces the entry
@@ -1139,9 +1142,19 @@ Outcomes where operations meet
      - joined into one group when the rules of `Page requests`_ allow,
        otherwise two groups
    * - invalidation and a request that waits behind an earlier request
-       waiting on a page request
+       waiting on a page request or a translation
      - the request gives up its translation and is looked up again when it
        is free to leave; the completion does not wait for it
+   * - lookup that reads the cache just before an invalidation clears the
+       entry, behind an earlier request that waits on the host
+     - the lookup uses the entry and gives up the translation when its
+       result reaches the slot; the completion does not wait for it
+   * - batch applied while the batch before it drains
+     - its drain starts when that drain ends, and the requests that are not
+       free to leave then give up their translations
+   * - completion of any status for a stale slot
+     - dropped without an abort; the slot asks again for the requests still
+       waiting on it
    * - invalidation and a request waiting on a page request
      - the request holds no translation and is not waited for
    * - invalidation and an open page request group of its page
