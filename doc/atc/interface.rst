@@ -569,8 +569,8 @@ own and, for a write, the group asked for write. A read may join a group of
 either kind. Otherwise the request takes a free group when its function has
 fewer open groups than ``FUNC_CFG.PRQ_ALLOC``, or waits until one is free.
 The block has 32 groups. Each group is one page request on ``m_prq`` with
-``m_prq_last`` 1, ``m_prq_read`` set for a read and ``m_prq_write`` set for
-a write. The page request group index holds the group number in bits 4:0
+``m_prq_last`` 1, ``m_prq_read`` 1 and ``m_prq_write`` set for a write, so
+a write group asks for read and write access. The page request group index holds the group number in bits 4:0
 and a generation in bits 8:5, which advances each time the group is taken.
 
 A response matches the open group whose index and function equal
