@@ -380,8 +380,11 @@ Host message ports
 Translation requests are non-posted, and the transaction layer ends every
 one with exactly one completion on ``s_ats_cpl``. When the host does not
 answer, that completion carries the transaction layer's own
-completion-timeout status. The transaction layer is reset together with the
-block. ``s_ats_cpl_ready``, ``s_inv_ready`` and ``s_prg_ready`` are high in
+completion-timeout status. The transaction layer gives a completion the tag
+and function of the translation request it answers, routing it by
+requester, because a completion that named another function whose slot has
+the same tag open would be taken as that slot's answer. The transaction
+layer is reset together with the block. ``s_ats_cpl_ready``, ``s_inv_ready`` and ``s_prg_ready`` are high in
 every cycle outside reset. In particular an invalidation request is never
 held back by a drain, because a read's completion data may not pass a
 posted request on the link and a drain may wait for such a read.
@@ -478,7 +481,8 @@ again later. Parked requests are looked up again in round robin, and a
 parked request may then hit, join a slot or take one.
 
 A translation tag holds the slot number in bits 4:0 and a generation in bits
-9:5, which advances each time the slot is taken. A completion matches the
+9:5, which advances each time the slot is taken. A slot that asks again
+keeps its tag. A completion matches the
 open slot whose tag and function equal the completion's ``s_ats_cpl_tag``
 and ``s_ats_cpl_func``. A slot counts against its function's cap from the
 request that takes it until its completion has been handled and its last
@@ -525,12 +529,14 @@ slot is dropped and logged as CPL_UNEXPECTED. A completion for a slot that
 has timed out (see `Translation timeout`_) is dropped without a record. A
 completion for a slot that an invalidation marked stale is dropped whatever
 its status, and the slot asks again (see `Invalidation`_). Otherwise
-the status and the checks above decide. A completion that aborts its requests fills nothing.
+the status and the checks above decide. A completion that aborts its
+requests fills nothing.
 
 A successful completion describes the range of 2\ :sup:`s` bytes that
 contains the slot's page, with translated base ``s_ats_cpl_page`` and the
-permission bits of the completion. The translation is filled into the cache,
-and each waiting request is then replayed with it. A replay never misses.
+permission bits of the completion. The translation is filled into the cache
+unless it is denied, and each waiting request is then replayed with it. A
+replay never misses.
 A replayed request that the translation allows is forwarded. One that it does
 not allow needs a page request when its function has PRI enabled
 (``FUNC_CFG.PRI_EN`` 1 and ``FUNC_CFG.PRQ_ALLOC`` not 0) and it has not had
@@ -538,7 +544,8 @@ a page request before. Otherwise it aborts with PERMISSION.
 
 A fill replaces every cached translation of the same function and PASID
 fields that covers the slot's page, so a page is never cached twice by
-fills. A denied translation is filled like any other.
+fills. A denied translation is never cached, so the host need not invalidate
+a page that it makes present.
 
 Hits that are not allowed
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -616,10 +623,11 @@ function that needs a page request aborts with PRI_STOPPED, including one
 that waits for a free group, and the block sends no page request for it.
 Groups that were already open stay open and end by their response or
 timeout. A request that waits for a free group aborts with PERMISSION if its
-function's PRI is disabled meanwhile. Software clears the status by writing 1 to it. It must do so only
-after the host will send no further response for the function's earlier
-groups, because a response that arrives after its group's index has been
-taken again by the same function would be matched to the new group.
+function's PRI is disabled meanwhile. Software clears the status by writing
+1 to it, and must do so only when the host holds no page request of the
+function and none of its responses is on the link (a PRI reset), because a
+response that arrives after its group's index has been taken again by the
+same function would be matched to the new group.
 
 Invalidation
 ------------
@@ -654,8 +662,9 @@ the slot's page. A slot can be marked stale until its last replay has read
 it. A stale slot fills nothing, and its completion is dropped whatever its
 status. Once its completion has arrived, and no fill or replay of it is
 still in the pipeline, a stale slot with requests still waiting on it sends
-a new translation request for its page with a new tag, and those requests
-stay with it. A request whose replay read the slot before it was marked
+a new translation request for its page with the same tag, and those
+requests stay with it. It never asks again before its completion has
+arrived, because that completion would match the new request. A request whose replay read the slot before it was marked
 keeps the translation it carries.
 
 Queue and overflow
