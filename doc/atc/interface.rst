@@ -512,8 +512,8 @@ round robin, and a parked request may then hit, join a slot or take one.
 A translation tag holds the slot number in bits 4:0 and a generation in bits
 9:5, which advances each time the slot sends a translation request. Which
 free slot is taken, and the generation a slot starts from after reset, are
-not specified, and a testbench checks only that no two slots wait for a
-completion with the same tag and function. A completion matches the slot
+not specified. The only rule is that a translation request never carries
+the tag of another that still waits for its completion. A completion matches the slot
 that waits for a completion with the completion's ``s_ats_cpl_tag`` and
 ``s_ats_cpl_func``.
 
