@@ -117,6 +117,10 @@
 // timeouts fire within this many cycles after the programmed count
 `define ATC_TIMEOUT_SLACK 64
 
+// a function's internal operations enter once in this many cycles while
+// others wait
+`define ATC_FAIR_INTERVAL 16
+
 // lookup pipeline operations
 `define ATC_OP_W 3
 `define ATC_OP_LOOKUP 3'd0
