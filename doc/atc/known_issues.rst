@@ -66,7 +66,10 @@ Not run
 
 - No test, coverage run, proof, mutant, synthesis or layout of the block has
   been run, because there is no RTL.
-- The protocol models have not been run on this revision.
+- The protocol models run outside CI (``make model``). Neither model covers
+  the clipping of a large translation by an invalidation of another page in
+  its range, or the fairness rules of the entry arbiter and of free
+  translation slots and groups.
 
 Failing tests
 -------------
@@ -85,8 +88,23 @@ These follow from the architecture and are expected, not measured.
   translation slot, so a request parked at the cap waits for one of its
   function's translations to end even when another request has meanwhile
   filled its page.
-- Denied translations are cached like any other, so a function whose every
-  request is denied takes cache entries in the sets its pages hash to.
 - Three sets of overflow vectors of 64 × 32 bits (6,144 flops) are kept so
   that the queue never refuses an invalidation, and a function that
   overflows is swept whole, which costs 256 scan operations.
+- If software clears PRI-stopped before the host has ended its page
+  requests and responses of the function, a late page response can match a
+  new group after 16 reuses of its index. The interface makes this a
+  software obligation that the block does not check.
+- The transaction layer must route translation completions by requester.
+  A completion misrouted to another function cannot be told from that
+  function's own answer.
+- A DMA request presented without room holds the port for every function
+  until its own function has room.
+- A DMA request that crosses a 4 KiB boundary is not checked.
+- The request bound of the interface grows along a chain of up to 64
+  requests of one function, because each may give up its translation at a
+  drain and ask again in turn.
+- The constants of the bounds (the pipeline pass *P* = 32 *S* + 64, 1,024
+  cycles per wait round, four cycles per scan operation) are estimates from
+  the architecture, to be confirmed by measurement once the RTL exists.
+- The fault log takes up to three faults a cycle, which costs area.
