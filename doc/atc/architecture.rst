@@ -262,9 +262,9 @@ fill writes the way that already holds its page, or otherwise the lowest
 invalid way, or otherwise the way of the set's round-robin pointer, which
 then moves on. A large-page fill writes the lowest large-page entry that
 covers its page, or otherwise the lowest invalid entry, or otherwise the entry
-of one round-robin pointer. Every success is filled, denied translations (R
-and W clear) included, because a hit that the entry does not allow always
-asks the host again.
+of one round-robin pointer. Every success is filled except a denied
+translation (R and W clear), which is never cached, so that the host need
+not invalidate a page that it makes present.
 
 Address and permission
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -423,6 +423,13 @@ that a FILL in flight checks in cycle 3. With no request waiting
 it is freed. A replay therefore never carries a translation that an
 invalidation ahead of it removed, and a completion that the invalidation
 passed on the link is never used.
+
+The same scan marks clipped every other slot of the invalidation's function
+and PASID fields whose completion has not yet been filled, because a large
+translation returned for its page may cover the invalidated range. A clipped
+slot fills and replays only its own 4 KiB page, with the translated base
+moved by the page's offset within the returned range, so the FILL writes the
+way RAMs and never the large-page cache.
 
 A REPLAY whose translation does not allow its access ends as DENIED.
 ``sk_atc_req`` then moves the request to PAGE if its function has ``PRI_EN``
