@@ -12,9 +12,8 @@ applies the host's invalidations and answers them after the drain, and
 ``sk_atc_csr`` holds the registers and the fault log. The units share the
 definitions of ``rtl/atc/sk_atc_defs.vh`` and the library modules of
 ``rtl/lib``, and nothing of the IOMMU or the remapper. What is seen at the
-ports and registers is specified in the translation cache interface
-specification (``doc/atc/interface.rst``), and this document describes how
-the units produce it.
+ports and registers is given by the interface specification, and this
+document describes how the units produce it.
 
 .. code-block:: text
 
@@ -141,16 +140,17 @@ The operations are:
      - source
      - reads and writes
    * - LOOKUP
-     - port, parked slot
-     - Reads the function's ATS enable in cycle 0, and becomes a PASS if it
-       is clear. Reads the set and the large-page entries in cycle 1 and
-       takes the epoch there. A hit that the entry allows is forwarded. A
-       hit that the entry does not allow, and a miss, go to ``sk_atc_trq``
-       in cycle 3. A re-lookup marked as a refresh ignores any hit.
-   * - PASS
-     - port, parked slot, ``sk_atc_trq``
-     - A LOOKUP or REPLAY of a function with ATS disabled. Reads nothing and
-       is forwarded untranslated, with no-snoop clear, from cycle 3.
+     - port
+     - Reads the function's ATS enable in cycle 0. Reads the set and the
+       large-page entries in cycle 1 and takes the epoch there. A hit that
+       the entry allows is forwarded. A hit that the entry does not allow,
+       and a miss, go to ``sk_atc_trq`` in cycle 3.
+   * - RELOOKUP
+     - parked slot
+     - As LOOKUP, for a request that parked, gave up its translation or was
+       sent back by a page response. A refreshed RELOOKUP forwards a hit that
+       allows it, and otherwise asks the host again without joining a slot
+       that was asked before the response.
    * - REPLAY
      - ``sk_atc_trq``
      - Reads the function's ATS enable in cycle 0. Reads its translation
@@ -173,6 +173,11 @@ The operations are:
        a function mask) in cycle 2. The clears and stale marks land at the
        end of cycle 2. Writes no RAM.
 
+The operation codes are the ``ATC_OP_*`` values of the defines. A LOOKUP,
+RELOOKUP or REPLAY that finds its function's ATS enable clear in cycle 0
+passes: it reads nothing and is forwarded untranslated, with no-snoop clear,
+from cycle 3.
+
 Entry arbiter
 ~~~~~~~~~~~~~
 
@@ -183,11 +188,13 @@ cycle 0 holds no wide choice. The order is:
 1. FILL
 2. SCAN
 3. REPLAY
-4. LOOKUP of a parked slot (re-lookup)
+4. RELOOKUP
 5. the port
 
 ``s_dma_ready`` is the registered decision that cycle *t* + 1 belongs to the
-port and that a slot is free, and it depends on no input of the same cycle.
+port, and it depends on no input of the same cycle. It is low only when that
+cycle goes to an internal operation or is the hole after a fill, and a full
+slot table shows only in ``dma_room``.
 ``dma_room`` is a register computed from the slot counts of the next cycle. A
 request transfers in a cycle in which ``s_dma_valid``, ``s_dma_ready`` and the
 ``dma_room`` bit of its function are all high, so a request presented without
@@ -197,7 +204,7 @@ port and the slot table in cycle 0.
 
 The arbiter applies these rules on top of the order:
 
-- A SCAN enters at most every second cycle while a REPLAY, a re-lookup or a
+- A SCAN enters at most every second cycle while a REPLAY, a RELOOKUP or a
   port request waits, so that a sweep of 256 sets cannot hold off lookups.
 - A FILL that enters at *t* reads its set at *t* + 1 and writes it at
   *t* + 3. No FILL or SCAN enters at *t* + 1, because it would read the set
@@ -206,16 +213,17 @@ The arbiter applies these rules on top of the order:
   fill finds its slot stale in cycle 1. A LOOKUP or REPLAY may enter at
   *t* + 1. The rule applies to large-page fills as well, whose entry write
   also lands at the end of cycle 3.
-- A function's own FILL, REPLAY and re-lookup operations enter at most once
-  in 16 cycles while an operation of another function waits, inside the
-  block or on ``s_dma``. Each function has a 4-bit timer that starts at
-  each such grant. The limit bounds the share of the pipeline that one
+- A function's own FILL, REPLAY and RELOOKUP operations enter at most once
+  in ``ATC_FAIR_INTERVAL`` (16) cycles while an operation of another
+  function waits, inside the block or on ``s_dma``. Each function has a
+  4-bit timer that starts at each such grant. The limit bounds the share of the pipeline that one
   function's misses can take.
 
-The parked slot for the next re-lookup is chosen one cycle ahead, round robin,
-and kept in a register. A parked slot is eligible when its function shows room
-in ``sk_atc_trq`` (``trq_room``), except one that gave up its translation at a
-flip, which is eligible once it is at the head of its streams.
+The parked slot for the next RELOOKUP is chosen one cycle ahead, round robin,
+and kept in a register. A slot parked for a translation slot is eligible when
+its function shows room in ``sk_atc_trq`` (``trq_room``). A slot that gave up
+its translation is eligible once it is at the head of its streams, and a
+refreshed slot at once.
 ``sk_atc_trq`` likewise keeps one fill request and one replay request in
 registers, each chosen round robin over its slots.
 
@@ -330,8 +338,9 @@ slot linked to it compete, so the two ports together keep stream order.
    * - PIPE
      - an operation of the slot is in cycles 0 to 3
    * - PARKED
-     - waits for a re-lookup: its function was at its translation cap or
-       every translation slot was busy, it gave up its translation at a flip,
+     - waits for a RELOOKUP: its function was at its translation cap, every
+       translation slot was busy or a free one was held for an earlier
+       parked request, it gave up its translation at a flip,
        or a page response sent it back (refresh)
    * - TRANS
      - in the waiting mask of a translation slot
@@ -358,7 +367,11 @@ apart share a slot. A read asks with no-write set and a write with it clear,
 so a write never joins a read's request and a read never joins a write's.
 Stale slots, slots in TIMED and closed slots take no joins. In cycle 3 the
 miss joins a matching open slot, or takes the lowest free slot if its function
-holds fewer open slots than ``XLATE_CAP`` (8 at reset), or parks.
+holds fewer open slots than ``XLATE_CAP`` (8 at reset), or parks. A free slot
+goes to a parked request before a new miss: while ``park_wait`` shows a slot
+parked for a translation slot whose function has room, a new miss that does
+not join parks as well, and the parked slots take the free slots in their
+RELOOKUP turns.
 
 .. list-table:: Translation slot states
    :header-rows: 1
@@ -380,33 +393,44 @@ holds fewer open slots than ``XLATE_CAP`` (8 at reset), or parks.
 
 A slot also holds a closed bit, set by a successful page response for its
 page, which keeps further requests from joining it while it serves those
-already waiting, and a stale bit.
+already waiting, a stale bit and a clipped bit.
 
-Each slot holds a 5-bit generation, which advances each time the slot is
-taken, and the tag on ``m_ats_req`` is the generation above the slot number.
-A completion matches the slot named by its tag's low bits when that slot is
-in WAIT or TIMED and its generation and function equal the completion's. A
-completion that matches nothing is dropped and reported as CPL_UNEXPECTED. No
+Each slot holds a 5-bit generation, which advances each time the slot sends a
+translation request, and the tag on ``m_ats_req`` is the generation in bits
+9:5 above the slot number in bits 4:0. A slot moves from ASK to WAIT at its
+``m_ats_req`` handshake, so a completion that arrives while the request is
+only presented matches nothing. A completion matches the slot named by its
+tag's low bits when that slot is in WAIT or TIMED and its generation and
+function equal the completion's. A completion that matches nothing is dropped
+and reported as CPL_UNEXPECTED. No
 completion can match a slot twice, because a matching completion either frees
 the slot or moves it to DONE. A completion for a slot in TIMED frees it, fills
 nothing and is not logged.
+
+A matching completion is taken in this order. A slot in TIMED drops it
+without a record. A stale slot drops it whatever its status. A slot of a
+function whose ATS is disabled drops it. Otherwise the status decides, with
+success 0, unsupported request 1, completer abort 4 and completion timeout 7,
+and every other value malformed.
 
 A success completion is malformed when its size is outside 12 to 52, its
 translated page is not aligned to its size, a reserved bit is set, or its
 translated address has a bit set above bit 51. The way RAMs therefore hold 40
 bits of translated page. A completion with status UR, CA or CT, or one that is
 malformed, aborts every waiting request with XLATE_UR, XLATE_CA, XLATE_CT or
-XLATE_MALFORMED and frees the slot. A success on a slot that is not stale goes
-to DONE and asks the arbiter for a FILL and then one REPLAY for each waiting
-request, the lowest request slot first. A request that joins in DONE is
+XLATE_MALFORMED and frees the slot. A success goes to DONE and asks the
+arbiter for a FILL and then one REPLAY for each waiting request, the lowest
+request slot first. A denied success (R and W clear) asks for no FILL and
+only for its REPLAY operations. A request that joins in DONE is
 replayed as well. The slot stays in DONE, and open to stale marking, until no
 request waits on it, its FILL has passed cycle 3 and no REPLAY of it is
 between cycle 0 and cycle 1, and is then freed. A miss that joins in the
 cycle in which the slot would be freed keeps it open.
 
-The timeout runs in WAIT and counts ticks of 64 cycles, so it fires between
-``XLATE_TIMEOUT`` and ``XLATE_TIMEOUT`` + 64 cycles after the ``m_ats_req``
-handshake. It aborts every waiting request with XLATE_TIMEOUT, and the slot
+The timeout runs in WAIT and counts ticks of ``ATC_TIMEOUT_SLACK`` (64)
+cycles, so it fires between ``XLATE_TIMEOUT`` and ``XLATE_TIMEOUT`` + 64
+cycles after the ``m_ats_req`` handshake, or within 64 cycles of a write that
+puts the limit in the past. It aborts every waiting request with XLATE_TIMEOUT, and the slot
 goes to TIMED.
 
 A scan marks stale, at the end of its cycle 2, every slot in ASK, WAIT or
@@ -417,8 +441,9 @@ and its request goes back into the waiting mask at the end of cycle 1. A
 stale slot drops its completion when it arrives, whatever its status. Once
 its completion has arrived, no FILL of it is between cycle 0 and cycle 3 and
 no REPLAY of it is between cycle 0 and cycle 1, a stale slot with requests
-still waiting is taken again at once for them, with a new generation and its
-stale bit clear, and asks again. Asking earlier would clear the stale bit
+still waiting goes back to ASK with its stale bit clear, and its request
+goes out with the generation advanced. It then takes joins again and times out
+from the new handshake. Asking earlier would clear the stale bit
 that a FILL in flight checks in cycle 3. With no request waiting
 it is freed. A replay therefore never carries a translation that an
 invalidation ahead of it removed, and a completion that the invalidation
@@ -431,6 +456,12 @@ slot fills and replays only its own 4 KiB page, with the translated base
 moved by the page's offset within the returned range, so the FILL writes the
 way RAMs and never the large-page cache.
 
+While a function's ATS is disabled, its slots in ASK that have not presented
+``m_ats_req_valid`` are freed, a slot that has presented it completes its
+handshake, and a slot in WAIT drops its completion when it arrives. The
+requests waiting on those slots, and the function's slots in PAGE, go back to
+PARKED, and their RELOOKUP passes untranslated.
+
 A REPLAY whose translation does not allow its access ends as DENIED.
 ``sk_atc_req`` then moves the request to PAGE if its function has ``PRI_EN``
 set and ``PRQ_ALLOC`` above 0 and the request has not had a page request. A
@@ -442,12 +473,15 @@ Page requests
 -------------
 
 ``sk_atc_req`` offers one slot in PAGE a cycle to ``sk_atc_prq``, round robin.
-The offer is taken in the same cycle if an open group has the same function,
-PASID fields, privileged and execute bits and page, and asked for write when
-the request is a write, or if the function holds fewer open groups than its
-``PRQ_ALLOC`` and a group is free. An offer that is not taken is withdrawn,
-and the next cycle offers another slot, so a function without room blocks no
-other function. While a function's ``PRI_STOPPED`` is set, ``sk_atc_req``
+The offer joins an open group when the group's function, PASID fields,
+privileged and execute bits, page and kind (read or write) equal the
+request's, so a read never joins a write's group. Otherwise it takes a free
+group if its function holds fewer open groups than its ``PRQ_ALLOC``. An offer
+that is not taken is withdrawn and the slot is marked waiting, and the next
+cycle offers another slot, so a function without room blocks no other
+function. A free group goes to a waiting slot before a new one: while a
+waiting slot of a function under its allocation exists, only waiting slots
+are offered a free group. While a function's ``PRI_STOPPED`` is set, ``sk_atc_req``
 aborts its slots in PAGE with PRI_STOPPED instead of offering them, and once
 its PRI is disabled it aborts them with PERMISSION.
 
@@ -467,38 +501,46 @@ A group sends one page request with the last bit set, asking for read, and for
 write as well when it was opened by a write. Its index is a 4-bit generation
 above the 5-bit group number, and the generation advances each time the group
 is taken. A response matches the group named by its index when the group is in
-WAIT and its generation and function equal the response's. A response that
+WAIT, which it enters at its ``m_prq`` handshake, and its generation and
+function equal the response's. A response that
 matches nothing, or whose PASID fields differ from the group's, is dropped and
 reported as PRG_UNEXPECTED. A matching response frees the group and ends its
 waiting requests:
 
-- Success sends them back to PARKED with the refresh flag, so that each
-  re-lookup asks the host for a new translation, and closes to joins every
-  open translation slot of the same function, PASID fields and page, so that
-  no refreshed request joins a translation asked before the response.
-- Invalid request aborts them with PRQ_INVALID.
-- Response failure, and every code other than success and invalid request,
+- Success (0) sends them back to PARKED with the refresh flag and closes to
+  joins every open translation slot of the same function, PASID fields and
+  page, so that no refreshed request joins a translation asked before the
+  response.
+- Invalid request (1) aborts them with PRQ_INVALID.
+- Response failure (15), and every code from 2 to 14,
   aborts them with PRQ_FAILURE and sets the function's ``PRI_STOPPED``.
 
 The timeout runs in WAIT in ticks of 64 cycles, as for translations. A group
 that times out aborts its requests with PRQ_TIMEOUT, is freed and sets the
 function's ``PRI_STOPPED``, so a late response finds no open group with its
-index until software clears the status.
+index. Software clears the status only after a PRI reset, when the host holds
+no page request of the function and none of its responses is on the link.
+Groups that are open when the status is set or cleared end by their response
+or timeout.
 
 Invalidation, epochs and drain
 ------------------------------
 
 ``s_inv_ready`` is high outside reset, and ``s_inv`` never waits on a drain. A
-request takes one of the 32 places of the queue. When every place is taken, by
-queued, applied or draining requests, its ITag is set in the function's
-overflow vector of the next batch instead, and that batch sweeps every entry
-and translation slot of the function. Clearing a function's ``ATS_EN`` sets
-the function in the same overflow mask with no ITag, so its entries are swept
-with no completion, and its ``FLUSH_BUSY`` stays set until that sweep has
-passed every set.
+request takes one of the 32 places of the queue. A request keeps its place until
+its completion has been sent. When every place is taken, by queued, applied or
+draining requests, its ITag is set in the function's overflow vector of the
+first batch taken after it, and that batch sweeps every entry of the function
+and marks every open translation slot of the function stale. Clearing a
+function's ``ATS_EN`` sets the function in the overflow mask of the same
+batch with no ITag, so its entries are swept with no completion. Its
+``FLUSH_BUSY`` is set by the write and clears when that sweep has passed every
+set, without waiting for the drain. ``sk_atc_csr`` ignores a write that sets
+``ATS_EN`` while ``FLUSH_BUSY`` is 1, and a write that leaves ``ATS_EN`` at 0
+starts no flush.
 
 A batch takes every queued request and the overflow of the batch, once the
-batch before it has flipped. The range of a request is the aligned block of
+batch before it has flipped, which is when its drain starts. The range of a request is the aligned block of
 its size, 12 for any smaller size and every address for size 63. A request of
 at most 256 pages that names one PASID becomes one SCAN per page, each at the
 set of that page. A larger one, or one for all PASIDs, becomes a sweep of 256
@@ -512,7 +554,8 @@ The epoch is one bit in ``sk_atc_inv``. An operation samples it in cycle 1,
 the cycle in which it reads the cache state and its translation slot's stale
 bit, and a request keeps the epoch of the translation it holds. When no
 earlier batch is draining, the epoch flips at the end of cycle 2 of the
-batch's last SCAN, together with that SCAN's clears, so an operation one cycle
+batch's last SCAN, together with that SCAN's clears, and the batch's drain
+starts there, so an operation one cycle
 behind reads the state before the clear and carries the old epoch, and one two
 cycles behind reads the state after it and carries the new one.
 
@@ -536,15 +579,16 @@ and a counter of outstanding translated reads for each epoch value. When the
 drain ends, ``sk_atc_inv`` sends one completion for each function of the
 batch, one a cycle, with the ITags of all that function's requests in the
 batch, including its overflow vector, so a function that reused an ITag gets
-the bit once. The next batch may scan while a drain waits but flips only in
-the cycle after the draining batch's last completion has been sent, so one
-epoch bit is enough.
+the bit once. Completions of one function go out in batch order. The next
+batch may scan while a drain waits, and flips in the cycle after the drain
+ends, so one epoch bit is enough.
 
 Queue entries stay in the queue until their batch's completions have been
 sent, and each completion ORs the ITags of the batch's entries of its function
-with the function's overflow vector of the batch. Up to three batches hold
-overflow vectors at once (one draining, one scanning, one still taking
-requests), so there are three sets of 64 vectors of 32 bits.
+with the function's overflow vector of the batch. Up to four batches hold
+overflow vectors at once (one sending its completions, one draining, one
+scanning and one still taking requests), so there are four sets of 64 vectors
+of 32 bits.
 
 Fault log and registers
 -----------------------
@@ -552,12 +596,13 @@ Fault log and registers
 A request fault enters the log in the cycle of its ``m_abort`` handshake, from
 ``sk_atc_req``, with the fields of the record. ``sk_atc_trq`` reports
 CPL_UNEXPECTED and ``sk_atc_prq`` PRG_UNEXPECTED when they accept the message.
-``sk_atc_csr`` holds one message fault of each kind and takes at most one
-fault a cycle into the 16-entry queue, in the order request fault,
-CPL_UNEXPECTED, PRG_UNEXPECTED. A message fault that finds its kind's holding
-register full is dropped as if the queue were full. Merging, the repeat count,
-the drop counter and ``irq`` are as the specification gives them, and no
-fault ever holds a port, a slot or the pipeline.
+``sk_atc_csr`` takes up to three faults a cycle into the 16-entry queue, in the
+order request fault, CPL_UNEXPECTED, PRG_UNEXPECTED, after a ``FAULT_POP`` of
+the same cycle. Each fault may merge into the record that the one before it
+wrote in the same cycle, so the merge and write logic is chained three deep.
+Merging, the repeat count, the drop counter and ``irq`` are as the
+specification gives them, and no fault ever holds a port, a slot or the
+pipeline.
 
 The per-function fields (``ATS_EN``, ``PRI_EN``, ``PRQ_ALLOC``,
 ``PRI_STOPPED``, ``FLUSH_BUSY``) are flops in ``sk_atc_csr`` and go to the
@@ -590,10 +635,14 @@ translation slot and the group 5 bits, the function 6 bits.
      - meaning
    * - ``p1_valid``, ``p1_op``
      - 1, 3
-     - an operation is in cycle 1: LOOKUP, PASS, REPLAY, FILL or SCAN
+     - an operation is in cycle 1, ``ATC_OP_*``: LOOKUP, RELOOKUP, REPLAY,
+       FILL or SCAN
+   * - ``p1_pass``
+     - 1
+     - the function's ATS enable was clear in cycle 0
    * - ``p1_slot``
      - 6
-     - request slot of LOOKUP, PASS and REPLAY
+     - request slot of LOOKUP, RELOOKUP and REPLAY
    * - ``p1_tslot``
      - 5
      - translation slot of REPLAY and FILL
@@ -608,7 +657,7 @@ translation slot and the group 5 bits, the function 6 bits.
      - page address bits 63:12 and the hashed set (a SCAN's own set)
    * - ``p1_refresh``
      - 1
-     - the LOOKUP ignores any hit and asks the host again
+     - the RELOOKUP follows a successful page response
    * - ``p1_epoch``
      - 1
      - the epoch sampled in cycle 1, combinational in cycle 1
@@ -621,7 +670,7 @@ translation slot and the group 5 bits, the function 6 bits.
      - meaning
    * - ``r3_valid``, ``r3_slot``, ``r3_result``
      - 1, 6, 2
-     - result of a LOOKUP, PASS or REPLAY: FORWARD, MISS (a LOOKUP that
+     - result of a LOOKUP, RELOOKUP or REPLAY: FORWARD, MISS (a lookup that
        missed or whose hit does not allow the access), DENIED (a REPLAY that
        its translation does not allow) or RETRY (a stale REPLAY, whose slot
        goes back to TRANS)
@@ -671,6 +720,10 @@ translation slot and the group 5 bits, the function 6 bits.
    * - ``trq_room``
      - trq, req
      - 64 bits, the function is below its translation cap and a slot is free
+   * - ``park_wait``
+     - req, trq
+     - a slot parked for a translation slot has a function with room, so a
+       new miss takes no free slot
    * - ``tab_valid``, ``tab_mask``, ``tab_code``
      - trq, req
      - abort of the requests in the 64-bit mask with the fault code, taken in
@@ -688,6 +741,9 @@ translation slot and the group 5 bits, the function 6 bits.
      - req, prq
      - offer of a slot in PAGE; taken when ``pq_take`` is high in the same
        cycle (combinational), and may be withdrawn otherwise
+   * - ``pq_waiting``
+     - req, prq
+     - the offered slot has been refused before
    * - ``pab_valid``, ``pab_mask``, ``pab_code``
      - prq, req
      - abort of the requests in the mask with the fault code
@@ -775,7 +831,12 @@ Reset
 Every control register of every unit is reset: slots, links, counters,
 translation slots, groups, the queue and overflow vectors, the epoch and read
 counters, valid bits, round-robin pointers and large-page entries. The top
-level holds every ready and valid output low while ``rst_n`` is low. Because
+level gates every ready and valid output, every bit of ``dma_room``,
+``s_apb_pready`` and ``irq`` low while ``rst_n`` is low, whatever their
+registers hold, and ``s_cpl`` is ignored. The registers behind
+``s_dma_ready``, ``dma_room``, ``s_ats_cpl_ready``, ``s_inv_ready``,
+``s_prg_ready`` and ``pready`` reset to 1, so all of them are high in the
+first cycle after reset. Because
 the transaction layer is reset with the block, no completion or response of a
 request made before reset can arrive, and generations restart at 0.
 
@@ -832,5 +893,5 @@ which the RTL follows:
   stale slot asks again only under the same condition.
 - A completion that reaches a stale slot is dropped whatever its status.
 - Queue entries are held until their batch's completion, and a batch that has
-  scanned while the previous one drains flips in the cycle after that
-  batch's last completion.
+  scanned while the previous one drains flips in the cycle after that drain
+  ends.
