@@ -67,11 +67,15 @@ Unit benches
        reused, writes passing reads and reads held behind writes, aborts and
        forwards interleaved within a function, the entry order (fills and
        scans, replays, re-lookups, the port), a scan at most every second
-       cycle while others wait, the two cycles after a fill, the 16-cycle
-       limit per function, the parked slot chosen a cycle ahead, the give-up
-       of translations at a flip and of old results after it, the epoch and
-       count bit of each tag and the read counters, abort and refresh masks,
-       PRI_STOPPED aborts of slots in PAGE, and resets in mid-traffic. Order
+       cycle while others wait, the two cycles after a fill, the
+       ``ATC_FAIR_INTERVAL`` limit per function, the parked slot chosen a
+       cycle ahead, ``park_wait``, waiting slots offered a free group first,
+       ``m_dma`` and ``m_abort`` round robin over waiting slots, the give-up
+       of translations at a flip and of old results that land after it, the
+       epoch and count bit of each tag and the read counters, abort and
+       refresh masks, PRI_STOPPED aborts of slots in PAGE, outputs low during
+       reset with ``s_dma_ready`` and every ``dma_room`` bit high in the
+       first cycle after it, and resets in mid-traffic. Order
        and endings are checked against a model of the streams, not against
        the unit.
    * - ``inv``
@@ -80,8 +84,10 @@ Unit benches
        range, of a range above 256 pages, of all PASIDs and of a function
        sweep, the flip at cycle 2 of the last SCAN, a drain that waits on
        each busy input, the next batch scanning during a drain and flipping
-       only after it, completions merged by function and sent in batch order
-       for each function, a reused ITag, ``ATS_EN`` cleared with its
+       in the cycle after that drain ends, queue places held until their
+       completion is sent, an overflowed request placed in the first batch
+       taken after it, completions merged by function and sent in batch
+       order for each function, a reused ITag, ``ATS_EN`` cleared with its
        ``flush_done``, ``inv_busy``, and resets in mid-batch.
 
 Top-level suite
@@ -99,6 +105,11 @@ a figure.
    * - ``smoke``
      - Misses, fills, replays and hits of 4 KiB pages for a few functions,
        and the fields of each forwarded request.
+   * - ``stream_order``
+     - Reads and writes of several functions with hits, misses and aborts
+       mixed. Writes keep their order, reads keep theirs, a read never passes
+       an earlier write, and a write may pass an earlier read. Requests of
+       different functions leave in any order.
    * - ``large_pages``
      - Translations of every size from 8 KiB to 2\ :sup:`52` bytes, hits
        under the size mask, a 4 KiB fill that replaces a covering large
@@ -110,35 +121,51 @@ a figure.
      - Requests of a function with ``ATS_EN`` clear are forwarded untranslated
        and never ask the host.
    * - ``miss_join``
-     - Requests of one page join one translation request, a read and a
-       write of one page open a slot each, and requests that differ in PASID
-       fields, privileged or execute do not join.
+     - Requests with an equal key (function, PASID fields, page, privileged,
+       execute and no-write) join one translation request. A read and a write
+       of one page open a slot each, and requests that differ in any other
+       field of the key do not join.
    * - ``write_upgrade``
      - A write to a page cached read-only asks with no-write clear, other
        requests keep using the entry meanwhile, and the fill replaces it.
    * - ``translation_cap``
      - A function at ``XLATE_CAP`` parks its misses, parked requests are
-       looked up again, and the clamping of 0 and large values.
+       looked up again, a freed slot goes to a parked request of a function
+       under its cap before a new miss, and the clamping of 0 and large
+       values.
    * - ``completion_errors``
-     - UR, CA, CT and every malformed form (size, alignment, reserved bits,
-       address above bit 51, unknown status) abort the waiting requests with
-       their codes and fill nothing.
+     - Status 1, 4 and 7 abort the waiting requests with XLATE_UR, XLATE_CA
+       and XLATE_CT. Every malformed form (size, alignment, reserved bits,
+       address above bit 51, status 2, 3, 5 and 6) aborts them with
+       XLATE_MALFORMED, and none of them fills. A denied success is replayed
+       and never cached.
    * - ``completion_unexpected``
-     - Completions with an unknown tag, a known tag and another function, and
-       a second completion for a tag, each logged as CPL_UNEXPECTED.
+     - Completions with an unknown tag, a known tag and another function, a
+       second completion for a tag, and one for a request presented on
+       ``m_ats_req`` that has not had its handshake, each logged as
+       CPL_UNEXPECTED.
    * - ``translation_timeout``
      - XLATE_TIMEOUT within its 64-cycle window, the slot held until its
-       completion, and a timeout of 0.
+       completion, a timeout of 0, and a timeout lowered below the time a
+       slot has waited, which fires within 64 cycles of the write.
    * - ``page_requests``
-     - A denied replay sends a page request, joins into one group, success
-       with a new translation, a second denial aborting with PERMISSION,
-       invalid request, response failure and PRI_STOPPED, ``PRQ_ALLOC`` of 0
-       and at its limit, and clearing PRI_STOPPED.
+     - A denied replay sends a page request, joins into one group, a read
+       and a write of one page in two groups with the write's asking for read
+       and write, a response code of each value from 0 to 15, success with a
+       new translation, a write that hits a read-only entry after its page
+       request succeeded and sends a new translation request, a second
+       denial aborting with PERMISSION, ``PRQ_ALLOC`` of 0 and at its limit,
+       a freed group taken by a waiting request before a new one, requests
+       waiting for a group when PRI_STOPPED is set (PRI_STOPPED) and when PRI
+       is disabled (PERMISSION), and PRI_STOPPED cleared after a PRI reset
+       with groups open, which are not affected.
    * - ``page_response_unexpected``
-     - Responses with an unknown index, another function and other PASID
-       fields are logged as PRG_UNEXPECTED.
+     - Responses with an unknown index, another function, other PASID fields,
+       and one for a page request presented on ``m_prq`` that has not had
+       its handshake are logged as PRG_UNEXPECTED.
    * - ``page_request_timeout``
-     - PRQ_TIMEOUT, PRI_STOPPED set, and a timeout of 0.
+     - PRQ_TIMEOUT, PRI_STOPPED set, a timeout of 0, and a timeout lowered
+       below the time a group has waited.
    * - ``invalidate``
      - Single pages, ranges up to 256 pages and above, all PASIDs, requests
        without a PASID, size 63, and sizes below 12, each followed by misses
@@ -147,21 +174,32 @@ a figure.
      - Completions merged by function within a batch, in batch order for
        each function, and a completion presented no earlier than its drain.
    * - ``ats_disable``
-     - ``ATS_EN`` cleared and ``FLUSH_BUSY``, a write that sets ``ATS_EN``
-       while ``FLUSH_BUSY`` is 1, and requests after the disable.
+     - ``ATS_EN`` cleared and ``FLUSH_BUSY`` until the flush batch has been
+       applied, no completion for the flush, a write that sets ``ATS_EN``
+       while ``FLUSH_BUSY`` is 1 and leaves it at 0, a ``FUNC_CFG`` write
+       that leaves ``ATS_EN`` at 0 and starts no flush, and a request that
+       transfers in the cycle of the write (old value) and in the cycle after
+       it (new value).
    * - ``fault_log``
      - The record fields of every code, merging into the newest record,
        REPEAT at 255, no merge into a record read through ``FAULT_REC0``,
-       ``FAULT_POP`` in the cycle of a fault, overflow and ``FAULT_DROPS``.
+       a request fault, a CPL_UNEXPECTED and a PRG_UNEXPECTED in one cycle,
+       taken in that order, ``FAULT_POP`` in the cycle of a fault, a full
+       queue that merges or drops, a write of ``FAULT_DROPS`` and a write of
+       1 to ``STATUS.OVERFLOW`` in the cycle of a drop.
    * - ``registers``
      - Reset values, read and write fields, W1C bits, PSLVERR on unmapped
-       and misaligned offsets, and the clamping of the limits.
+       and misaligned offsets, the clamping of the limits, and writes of the
+       limits and timeouts while internal operations read them, where the
+       scoreboard accepts the old or the new value.
    * - ``irq``
      - ``irq`` as a level for each cause and enable, within two cycles of a
        change.
    * - ``reset_mid_traffic``
      - Reset with requests, translation requests, page requests and
-       invalidations in flight, and the block serving again after it.
+       invalidations in flight, none of which gets an ending, response or
+       completion, every output low while ``rst_n`` is low, and the block
+       serving again after it.
    * - ``random``
      - Mixed traffic from 64 functions with hits, misses, denials, page
        requests, invalidations and every host error, on seeds 1 to 6.
@@ -191,6 +229,12 @@ the first.
        replays. The second request asks again, no replay carries the old
        translation after the completion, and the completion waits only for
        the first request to leave and, for a read, its ``s_cpl``.
+   * - ``clipped_fill``
+     - A miss of page P asks for a translation that the host answers with a
+       2 MiB range, and an invalidation of another page of that range is
+       applied before the fill and, swept over the same window, after it.
+       Applied before, the slot fills and replays only P. Applied after, the
+       filled translation is removed.
    * - ``last_scan_lookup``, ``last_scan_replay``
      - A lookup, and the last replay of a slot, one cycle behind the last
        scan of a batch for its page. The request takes the old epoch, and
@@ -211,18 +255,26 @@ the first.
    * - ``cpl_unknown_malformed``
      - Completions with an unknown tag and malformed ones among normal
        traffic.
-   * - ``write_upgrade_race``, ``write_after_read_miss``
-     - A write to a page cached read-only while reads hit it, and a write
-       that misses two cycles after a read of the page, which takes its own
-       slot with no-write clear.
+   * - ``write_upgrade_race``, ``write_after_read_miss``,
+       ``read_after_write_miss``
+     - A write to a page cached read-only while reads hit it, a write that
+       misses two cycles after a read of the page, which takes its own slot
+       with no-write clear, and a read that misses two cycles after a write,
+       which takes its own slot with no-write set.
+   * - ``parked_first``
+     - Functions at their caps park misses while another function's slot
+       and group are freed in the same cycle as a new miss and a new page
+       request of a third function. The parked request and the waiting
+       request take them.
    * - ``prg_after_timeout``, ``prg_unknown``, ``prg_failure_waiting``
      - A page response after its group's timeout, one for an unknown group,
        and response failure with several requests waiting (review A5).
    * - ``copy_on_write_drain``
      - A function's write waits on a page request that the host answers only
        after the invalidation completion it is waiting for, with the
-       function's later requests waiting behind it. The completion is sent
-       and the write then completes (review A4).
+       function's later requests waiting behind it. The completion is sent,
+       the write's group stays open, and the write then completes (review
+       A4).
    * - ``silent_pri_inv_storm``
      - A function whose page requests are never answered during a storm of
        invalidations. Every completion is sent within its bound (review A4).
@@ -241,11 +293,19 @@ the first.
        batch and across two.
    * - ``ats_disable_in_flight``
      - ``ATS_EN`` cleared with the function's requests in the pipeline,
-       waiting on translation slots and on page request groups.
+       waiting on translation slots, waiting for a free group and on open
+       groups, and with a translation request presented on ``m_ats_req``
+       and held. The request is sent, its completion is dropped, and its
+       requests are forwarded untranslated. ``FLUSH_BUSY`` falls within its
+       bound.
    * - ``reset_alone``, ``reset_mid_traffic_first_cycle``
-     - Reset alone and in mid-traffic, then a request, an invalidation, a
-       completion, a response and an APB access in the first cycle after
-       reset.
+     - Reset alone and in mid-traffic, with a request presented in the cycle
+       ``rst_n`` falls, which is not accepted, then a request, an
+       invalidation, a completion, a response and an APB access in the first
+       cycle after reset.
+   * - ``request_bound``
+     - Requests driven to the largest number of translation requests and
+       the latest end that the specification allows (see `Bounds`_).
    * - ``hit_throughput_64``, ``hit_latency``, ``miss_throughput_64``,
        ``inv_latency``
      - The throughput and latency figures of record.
@@ -315,8 +375,16 @@ page response of the batch's function, unless the row says otherwise.
        new translation request goes out after *t* + 3.
    * - ``stale_completer_abort``
      - A is invalidated while its translation request is open, and the
-       completion carries completer abort. Nothing is aborted, A is asked
-       for again, and the request is forwarded with the second answer.
+       completion carries completer abort, and again with every other status
+       and a malformed success. Nothing is aborted, A is asked for again with
+       the generation advanced, and the request is forwarded with the second
+       answer. A duplicate of the dropped completion is logged as
+       CPL_UNEXPECTED.
+   * - ``cpl_before_handshake``
+     - A slot presents its request on ``m_ats_req`` with ready held low, and
+       a completion with its tag and function arrives. It is logged as
+       CPL_UNEXPECTED, and the slot waits for its own completion after the
+       handshake.
    * - ``cpl_misrouted``
      - A slot waits for function 0 and a completion with its tag arrives for
        function 1, and later a second completion arrives for a slot that has
@@ -329,14 +397,16 @@ page response of the batch's function, unless the row says otherwise.
    * - ``flip_after_drain``
      - Batch 1 drains on a read's ``s_cpl`` while batch 2 scans, and read Q
        of a cached page waits behind write W whose translation the host
-       holds. After the ``s_cpl``, completion 1, the flip, Q's give-up and
-       completion 2 follow without W's completion.
+       holds. After the ``s_cpl``, the drain of batch 1 ends, batch 2 flips in
+       the next cycle, and completion 1, Q's give-up and completion 2 follow
+       without W's completion.
 
 The tests ``last_scan_lookup``, ``fill_behind_fill``,
 ``write_after_read_miss`` and ``overflow_read_drain`` of the system suite
 follow the pipeline model's sequences as well, and ``inv_passes_cpl``,
-``inv_fill_replay``, ``cpl_after_timeout``, ``cpl_timeout_status`` and
-``prg_after_timeout`` those of the message protocol model. The message
+``inv_fill_replay``, ``cpl_after_timeout``, ``cpl_timeout_status``,
+``cpl_before_handshake`` and ``prg_after_timeout`` those of the message
+protocol model. The message
 protocol model found no counterexample in the plan.
 
 Target figures
@@ -394,6 +464,154 @@ and the test fails when the figure misses its target.
      - ``make synth``, ``make pnr``
      - worst setup and hold slack at the slow and fast corners
 
+Bounds
+------
+
+The bound checker evaluates every bound of the specification in every test,
+from the run's own *L*, *W*, *W*\ :sub:`d`, *R*, limits and invalidation
+counts. The test named for each bound drives it hardest and prints the
+largest share of the bound used as a ``BOUND`` line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bound
+     - test
+     - how it is driven
+   * - translation requests of one request, at most 3 + *i*\ (Q), and at
+       most one page request
+     - ``request_bound``
+     - a request that is denied, sends a page request, gives up its
+       translation at a flip and has its page invalidated while it waits,
+       with the count also checked for every request of ``random``
+   * - end of a request, *E*\ (Q)
+     - ``request_bound``
+     - functions at their slot limit, translation cap and group allocation,
+       the host at ``XLATE_TIMEOUT`` and ``PRQ_TIMEOUT``, and ``m_dma`` and
+       ``m_abort`` stalled
+   * - end of a request of a function with ATS disabled,
+       *P* + 64 (*W* + 1)
+     - ``ats_disabled``
+     - every slot of the function busy, with ``m_dma`` stalled
+   * - hit latency, cycle 5
+     - ``hit_latency``
+     - as in `Target figures`_
+   * - invalidation completion, *E*\ :sub:`inv`
+     - ``silent_pri_inv_storm``, ``overflow_read_drain``
+     - full batches behind a draining one, reads held by the DMA model, and
+       ``m_inv_cpl`` stalled
+   * - flush end, *E*\ :sub:`flush`
+     - ``ats_disable_in_flight``
+     - a flush taken into a batch behind a full, draining one
+   * - single-page invalidation latency, 16 cycles
+     - ``inv_latency``
+     - as in `Target figures`_
+   * - timeout window, 64 cycles after the limit or after a write that puts
+       it in the past
+     - ``translation_timeout``, ``page_request_timeout``
+     - timeouts swept over the 64 phases of the window
+   * - entry of one function's internal operations, once in
+       ``ATC_FAIR_INTERVAL`` cycles, and scans every other cycle
+     - ``isolation_distinct_miss``, ``scan_spacing``
+     - grants seen through the probe of the entry arbiter
+   * - ``irq`` within two cycles of a change
+     - ``irq``
+     - each cause and enable changed alone and together
+
+Outcomes
+--------
+
+Every row of the specification's table of outcomes where operations meet is
+driven by the tests below, and the scoreboard accepts each outcome that the
+row allows and no other.
+
+.. list-table::
+   :header-rows: 1
+
+   * - operations
+     - tests
+   * - two requests of different functions, a write and an earlier read,
+       a read and an earlier write, two requests of one kind
+     - ``stream_order``
+   * - lookup and an invalidation of its page
+     - ``last_scan_lookup``, ``lookup_at_flip_cycle``
+   * - lookup just before the clear, behind a request that waits on the host
+     - ``flip_giveup_in_flight``
+   * - replay and an invalidation of its page
+     - ``last_scan_replay``, ``inv_fill_replay``
+   * - fill and an invalidation of its page
+     - ``scan_behind_fill``, ``stale_fill_reask``
+   * - fill of a large translation and an invalidation of another page in
+       its range
+     - ``clipped_fill``
+   * - invalidation between a fill and the replays of its slot
+     - ``inv_fill_replay``
+   * - two fills of one page
+     - ``fill_behind_fill``
+   * - completion and an invalidation that passed it
+     - ``inv_passes_cpl``
+   * - completion of any status for a stale slot, and a duplicate of it
+     - ``stale_completer_abort``
+   * - completion and its slot's timeout
+     - ``cpl_after_timeout``, ``cpl_timeout_status``
+   * - completion that no slot waits for, including one before its
+       request's handshake
+     - ``completion_unexpected``, ``cpl_misrouted``, ``cpl_before_handshake``
+   * - page response and its group's timeout
+     - ``prg_after_timeout``
+   * - page response that no group waits for, or with another PASID
+     - ``page_response_unexpected``, ``prg_unknown``, ``prg_other_pasid``
+   * - write that misses while a read's translation request is open, and
+       the reverse
+     - ``write_after_read_miss``, ``read_after_write_miss``
+   * - write that hits a read-only translation
+     - ``write_upgrade``, ``write_upgrade_race``
+   * - write that hits a read-only translation after its page request
+       succeeded
+     - ``page_requests``
+   * - read and write needing a page request for one page
+     - ``page_requests``
+   * - parked request and a new miss, a free slot
+     - ``translation_cap``, ``parked_first``
+   * - invalidation and a request behind one that waits on a page request
+       or a translation
+     - ``copy_on_write_drain``, ``giveup_relookup_at_head``
+   * - invalidation and a request waiting on a page request, and an open
+       group of its page
+     - ``copy_on_write_drain``, ``silent_pri_inv_storm``
+   * - invalidation and a forwarded read without ``s_cpl``
+     - ``inv_read_outstanding``
+   * - invalidation that finds the queue full
+     - ``overflow_read_drain``
+   * - batch applied while the batch before it drains
+     - ``flip_after_drain``
+   * - invalidation completions of different functions
+     - ``inv_completion``
+   * - two invalidation requests with one tag of one function
+     - ``itag_reuse``
+   * - ATS disabled with requests in flight, and while a translation request
+       is presented
+     - ``ats_disable_in_flight``
+   * - ATS enabled again while ``FLUSH_BUSY`` is 1, a ``FUNC_CFG`` write that
+       leaves ``ATS_EN`` at 0, and a transfer after a write of ``ATS_EN``
+     - ``ats_disable``
+   * - PRI_STOPPED set or PRI disabled with requests waiting for a group,
+       and PRI_STOPPED cleared with groups open
+     - ``page_requests``
+   * - timeout register lowered below the time waited
+     - ``translation_timeout``, ``page_request_timeout``
+   * - fault merging, a full queue, several faults in one cycle, and
+       ``FAULT_POP``, ``FAULT_DROPS`` or ``STATUS.OVERFLOW`` written in the
+       cycle of a fault
+     - ``fault_log``
+   * - reset and outstanding translation requests, page requests or
+       invalidations
+     - ``reset_mid_traffic``
+   * - reset and a request presented in the cycle ``rst_n`` falls
+     - ``reset_mid_traffic_first_cycle``
+   * - APB write of a register and an internal operation that reads it
+     - ``registers``
+
 Proofs
 ------
 
@@ -414,8 +632,8 @@ random stimulus. None of them is written yet.
    * - ``sk_atc_trq``
      - Translation-slot ownership and matching: a slot is never taken while
        open, a request slot waits on at most one translation slot, a
-       completion matches at most one slot and only with its generation and
-       function, a slot in TIMED or stale never fills, and every matching
+       completion matches at most one slot, only after its request's
+       handshake and only with its generation and function, a slot in TIMED or stale never fills, and every matching
        completion ends its slot's wait. At 4 translation slots and 4 request
        slots.
    * - ``sk_atc_inv``
@@ -458,11 +676,13 @@ least one test.
    * - ``cp_join``
      - A miss joins a slot in WAIT and in DONE, a read and a write of one
        page open a slot each, a miss passes over a stale and a closed slot,
-       and a miss parks at the cap (``sk_atc_trq``).
+       a miss parks at the cap, and a miss parks because a free slot is held
+       for a parked request (``sk_atc_trq``).
    * - ``cp_stale``
      - A slot is marked stale in ASK, WAIT and DONE, a fill finds it stale in
-       cycle 1 and in cycle 3, a replay returns to the waiting mask, and a
-       stale slot asks again (``sk_atc_trq``).
+       cycle 1 and in cycle 3, a replay returns to the waiting mask, a stale
+       slot asks again, and a clipped slot fills a large translation as its
+       own page (``sk_atc_trq``).
    * - ``cp_completion``
      - A completion of each status, each malformed form, one in TIMED, and
        one that matches nothing (``sk_atc_trq``).
@@ -483,10 +703,11 @@ least one test.
        gets a second ITag, and a completion merges queued and overflow ITags
        (``sk_atc_inv``).
    * - ``cp_page_group``
-     - An offer joins a group, takes a group, is refused, and each response
-       code and a timeout end a group with requests waiting
-       (``sk_atc_prq``).
+     - An offer joins a group, takes a group, is refused, a read is refused
+       a write's group, a waiting slot takes a freed group ahead of a new
+       one, and each response code and a timeout end a group with requests
+       waiting (``sk_atc_prq``).
    * - ``cp_fault_log``
      - A fault merges, is refused at REPEAT 255 and by a read record, is
-       dropped by a full queue, and a message fault is dropped by a full
-       holding register (``sk_atc_csr``).
+       dropped by a full queue, and two and three faults arrive in one
+       cycle, merging into each other (``sk_atc_csr``).
