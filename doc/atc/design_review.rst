@@ -60,10 +60,12 @@ below is a planned one.
        timeout.
      - high
      - ``s_inv`` never waits on a drain. A request that finds the queue full
-       is taken anyway, its ITag goes into a per-function vector of the next
-       batch, and that batch sweeps every entry and translation slot of the
-       function.
-     - unit/inv ``overflow``, sys ``overflow_read_drain``
+       is taken anyway, and its ITag goes into a per-function vector of the
+       first batch taken after it. That batch removes every translation of
+       the function and marks every open translation slot of the function
+       stale. A queued request keeps its place until its completion has
+       been sent.
+     - the unit/inv bench, sys ``overflow_read_drain``
    * - A4
      - Function *f*'s write to a read-only page waits on a page request.
        *f*'s next read hits in the old epoch and waits behind the write. The
@@ -72,10 +74,13 @@ below is a planned one.
        the write, the write for the response, and the response for the
        completion, and every other function's completions wait too.
      - high
-     - At the flip, every request of the old epoch that is not free to leave
-       gives up its translation and is looked up again in its turn. The
-       drain waits only for requests free to leave and for forwarded reads,
-       never for a translation completion or a page response.
+     - A batch's drain starts at its flip, in the cycle after the drain
+       before it ends. At the flip, every request of the old epoch that is
+       not free to leave gives up its translation, and so does a lookup or
+       replay of the old epoch whose result lands after the flip. Such a
+       request is looked up again once it is free to leave. The drain waits
+       only for requests free to leave and for forwarded reads, never for a
+       translation completion or a page response.
      - sys ``copy_on_write_drain``, ``silent_pri_inv_storm``
    * - A5
      - A translation slot times out and is taken again. The host answers the
@@ -87,7 +92,9 @@ below is a planned one.
        timed-out slot aborts its waiting requests but stays open until its
        completion, or the transaction layer's completion-timeout status,
        arrives. A page request group's timeout also stops the function's
-       PRI, so a late response meets no open index.
+       PRI, so a late response meets no open index. Software clears
+       ``PRI_STOPPED`` only after a PRI reset, when the host holds no page
+       request of the function and none of its responses is on the link.
      - sys ``cpl_after_timeout``, ``cpl_timeout_status``,
        ``prg_after_timeout``, the protocol model
    * - A6
@@ -97,8 +104,8 @@ below is a planned one.
        about 40% of the pipeline, against the 10% isolation target.
      - high
      - The entry arbiter limits each function's fills, replays and
-       re-lookups to one in 16 cycles while another function's operations
-       wait. The isolation target is measured with 64 functions taking turns
+       re-lookups to one in ``ATC_FAIR_INTERVAL`` (16) cycles while another
+       function's operations wait. The isolation target is measured with 64 functions taking turns
        at the port, against the same run with the hostile function's turns
        left idle.
      - sys ``isolation_denied``, ``isolation_silent_pri``,
