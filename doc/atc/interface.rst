@@ -808,7 +808,8 @@ holds a translation may still be forwarded with it. While the function's ATS
 is disabled, its slots send no translation request, except one already
 presented on ``m_ats_req``, which completes its handshake. A slot that waits
 for no completion ends, and one that waits drops its completion when it
-arrives. The requests waiting on those slots, and those waiting for a free
+arrives and then ends, without asking again as a stale slot otherwise does.
+The requests waiting on those slots, and those waiting for a free
 page request group, are looked up again and forwarded untranslated. Groups
 already open end by their response or timeout, and a success sends their
 requests to be looked up again. Software that needs no translated request of
