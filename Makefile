@@ -35,11 +35,18 @@ include tools/tools.mk
 # laid out the same way under dv/irm, with top modules tb_irm_NAME, and the
 # translation cache's under dv/atc, with top modules tb_atc_NAME.
 
-.PHONY: all ci tools-check lint test sim-unit sim-suite elab model synth pnr clean coverage formal mutants
+.PHONY: all ci proofs-then-mutants tools-check lint test sim-unit sim-suite elab model synth pnr clean coverage formal mutants
 
 all: lint test elab
 
-ci: lint test elab coverage formal mutants
+# coverage runs beside the proofs and then the mutants, which use the cores
+# that its longest tests leave idle
+ci: lint test elab
+	@$(MAKE) --no-print-directory -j2 -O coverage proofs-then-mutants
+
+proofs-then-mutants:
+	@$(MAKE) --no-print-directory formal
+	@$(MAKE) --no-print-directory mutants
 
 # blocks run side by side, each in its own sub-make
 lint elab synth:
