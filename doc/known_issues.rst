@@ -29,6 +29,12 @@ Targets missed
   picoseconds apart from run to run, and a run before the last ITag
   allocation change showed the worst path in ``sk_cmd_ats`` instead.
 
+- ``.ci/run`` (``make ci``) took 61 minutes from a clean checkout on eight
+  cores, past the hour aimed at, with both built blocks. The coverage run's
+  Verilator tests take about 45 minutes of it, and running the proofs and
+  mutants beside it saved little. Fewer or shorter coverage runs of the long
+  system tests would be needed to bring it under the hour.
+
 Failing tests
 -------------
 
