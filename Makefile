@@ -109,12 +109,13 @@ synth-%:
 
 # units one at a time, smallest first, then each block's synthesized netlist
 # in the simulator, and the report gives the verdict. A unit takes the file
-# list and constraints of the block its name starts with. A block with its top
-# in PNR_TOP is also timed whole from its units' layouts, because a unit's
-# input and output delays add up to 2,000 ps, short of the 2,450 ps that a
-# path from one unit into the next has in the block.
+# list and constraints of the block its name starts with. Each block is also
+# timed whole from its units' layouts, because a unit's input and output
+# delays add up to 2,000 ps, short of the 2,450 ps that a path from one unit
+# into the next has in the block.
 PNR_UNITS_iommu := sk_csr sk_evt sk_cmd sk_ptw sk_ctx sk_tlb sk_req
 PNR_UNITS_irm := sk_irm_csr_axi sk_irm_cmd sk_irm_log sk_irm_csr sk_irm_msi sk_irm_post sk_irm_cache
+PNR_TOP_iommu := rtl/sk_iommu.v
 PNR_TOP_irm := rtl/irm/sk_irm.v
 unit_block = $(if $(filter sk_irm%,$(1)),irm,iommu)
 unit_layout = $(call pnr_unit,$(1),$(BUILD)/pnr/$(1),$(RTL_F_$(call unit_block,$(1))),syn/$(TOP_$(call unit_block,$(1))).sdc)
