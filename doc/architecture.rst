@@ -289,9 +289,9 @@ bit is read with each walk request, so it survives device-cache and counter
 replacement. Further misses of the RID are answered CONTAINED in cycle 6,
 and each walk that the RID started ends at its next read return. Slots of
 other RIDs joined to such a walk are sent back to wait for a walker. The bit
-is cleared by invalidate-device-entry of the RID, and the whole array is
-cleared by a sweep of 256 cycles after reset, during which ``s_req_ready``
-stays low.
+is cleared by invalidate-device-entry of the RID. After reset a sweep of 256
+cycles clears the whole array in the background, and no RID counts as
+contained while it runs.
 
 Cutting the walks short matters because a contained RID's later aborts answer
 in stream order behind its older misses.
@@ -804,7 +804,10 @@ Walk channels
        ``fl_w``
      - ``sk_ptw`` to ``sk_tlb``
      - TLB fill from a walk that is not stale and ended in a translation.
-       ``fl_vpn`` is the 4 KiB page of the walked request.
+       ``fl_vpn`` is the 4 KiB page of the walked request. A fill not taken
+       in a cycle with ``inv_valid`` high is withdrawn (``fl_valid`` falls
+       without ``fl_ready``) and its walker frees, because a walk active in
+       a window is stale and fills nothing.
    * - ``fp_valid``, ``fp_walker``
      - ``sk_tlb`` to ``sk_ptw``
      - Pulse when the fill has passed cycle 4 of the pipeline or was dropped.

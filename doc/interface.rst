@@ -1371,10 +1371,13 @@ already queued waits for room in the ring.
 
 While ``CTRL.EVT_EN`` is 0 no record is written, new events are discarded
 without any status, and queued records stay queued. An error response to an
-event write sets ``STATUS.EVT_ERROR`` and stops writing. The failed record
-and the records after it stay queued, and the tail does not move. Events keep
-queueing, merging and dropping as above. Writing 1 to ``STATUS.EVT_ERROR``
-resumes writing with the failed record.
+event write sets ``STATUS.EVT_ERROR`` and stops writing, although the address
+of the next record's write may still be presented up to three cycles after
+the cycle of the error response's handshake, and that record is written
+again when writing resumes. The failed record and the records after it stay
+queued, and the tail does not move. Events keep queueing, merging and
+dropping as above. Writing 1 to ``STATUS.EVT_ERROR`` resumes writing with
+the failed record.
 
 Interrupts
 ~~~~~~~~~~
@@ -1403,15 +1406,17 @@ in ``IRQ_ENABLE``. A cause that is set in the same cycle as it is cleared
 stays set. With ``CTRL.MSI_EN`` 1, each cause that becomes set while its
 enable is 1 sends one MSI write of ``MSI_DATA`` to ``MSI_ADDR`` (AXI ID 15),
 so two causes set together send two writes, one at a time. A cause that is
-set again before its MSI has been issued sends only that one. An MSI caused
-by an event record is written after that record's write response, and the
-ring-halted MSI after the record of the command event that halted the ring,
-unless event writing is stopped or the event was dropped. An error response
-to an MSI write is ignored. Clearing ``CTRL.MSI_EN`` cancels MSI writes not
-yet issued. Enabling a cause that is already set sends no MSI but raises
-``irq`` when MSI is off. The completion-wait cause
-does not pass through the event queue, so it is delivered when the event ring
-is full.
+set again before its MSI has been issued sends only that one. A cause that
+occurs again while its ``IRQ_STATUS`` bit is still 1, and not cleared in
+that cycle, sends no MSI, even when the earlier one has already been issued.
+An MSI caused by an event record is written after that record's write
+response, and the ring-halted MSI after the record of the command event that
+halted the ring, unless event writing is stopped or the event was dropped.
+An error response to an MSI write is ignored. Clearing ``CTRL.MSI_EN``
+cancels MSI writes not yet issued. Enabling a cause that is already set
+sends no MSI but raises ``irq`` when MSI is off. The completion-wait cause
+does not pass through the event queue, so it is delivered when the event
+ring is full.
 
 Registers
 ---------
@@ -1646,7 +1651,8 @@ Register fields
    * - ``DROP_COUNT``
      - 31:0
      - count
-     - Dropped events, saturating. Any write sets it to 0.
+     - Dropped events, saturating. Any write, whatever ``pstrb``, sets it
+       to 0.
    * - ``CW_STATUS``
      - 31:0
      - count
@@ -1806,11 +1812,11 @@ The invalidation must cover every address whose translation changed.
 RIDs that share a domain ID must use the same mode, the same stage-2 root
 and depth, and the same PASID table pointer and size, because TLB entries,
 walk joins and the walk cache are tagged by domain and not by RID. The base
-and size of a ring must only change while the ring is disabled. ``DT_BASE``
-and ``DT_SIZE`` should change only while ``CTRL.TE`` is 0, or be followed by
-invalidations of the affected device entries. ``ATS_TIMEOUT`` should change
-only while no ATS invalidation is outstanding. Software must not change a
-command between ``CMD_HEAD`` and ``CMD_TAIL``.
+and size of a ring must only change while the ring is disabled. A change of
+``DT_BASE`` or ``DT_SIZE`` must be followed by invalidate device entry for
+every RID whose entry may be cached, whether or not ``CTRL.TE`` is 0.
+``ATS_TIMEOUT`` should change only while no ATS invalidation is outstanding.
+Software must not change a command between ``CMD_HEAD`` and ``CMD_TAIL``.
 
 Reset
 -----

@@ -509,7 +509,8 @@ equals ``LOG_HEAD`` modulo the ring size.
      - requester (0 for command faults)
    * - 47:32
      - HANDLE
-     - effective handle (0 where there is none)
+     - bits 15:0 of the effective handle (0 where there is none), without
+       bit 16 of a HANDLE_RANGE handle
    * - 63:48
      -
      - 0
@@ -531,12 +532,12 @@ A fault is dropped and counted in ``LOG_DROPS`` when ``CTRL.LOG_EN`` is 0,
 when the ring is full at the time the record would be written, or when the
 block's queue of records is full. A dropped record counts REPEAT + 1, once
 for every fault merged into it. Records waiting when ``CTRL.LOG_EN`` is
-cleared are dropped and counted. The last two also set
-``STATUS.LOG_OVERFLOW`` and ``IRQ_STATUS.OVERFLOW``. A full log never holds
-an interrupt, the lookup pipeline or a command. An error response on a record
-write drops that record, counts it in ``LOG_DROPS``, sets
-``STATUS.LOG_ERROR`` and leaves ``LOG_TAIL`` unchanged. A written record sets
-``IRQ_STATUS.FAULT``.
+cleared are dropped and counted. A drop for a full ring or a full queue
+also sets ``STATUS.LOG_OVERFLOW`` and ``IRQ_STATUS.OVERFLOW``. A full log
+never holds an interrupt, the lookup pipeline or a command. An error
+response on a record write drops that record, counts it in ``LOG_DROPS``,
+sets ``STATUS.LOG_ERROR`` and leaves ``LOG_TAIL`` unchanged. A written record
+sets ``IRQ_STATUS.FAULT``.
 
 Containment
 ~~~~~~~~~~~
@@ -551,10 +552,10 @@ Time is divided into windows of ``CONTAIN_CTRL.WINDOW`` cycles, counted from
 reset or from the last write of ``CONTAIN_CTRL``. At the end of each window
 every entry that is not contained is freed. A requester whose count reaches
 ``CONTAIN_CTRL.THRESHOLD`` within one window is contained: its RID is
-recorded in ``CONTAIN_STATUS``, ``IRQ_STATUS.CONTAIN`` is set, and one
-CONTAINED fault is logged with the RID and the handle of the interrupt that
-reached the threshold. A THRESHOLD of 0 stops counting and containing. A
-WINDOW of 0 means windows never end.
+recorded in ``CONTAIN_STATUS``, ``IRQ_STATUS.CONTAIN`` is set, and the
+interrupt that reached the threshold logs its own fault (NOT_PRESENT, for
+example) and then one CONTAINED fault with its RID and handle. A THRESHOLD
+of 0 stops counting and containing. A WINDOW of 0 means windows never end.
 
 Every interrupt of a contained requester that reaches the pipeline's cycle 1
 after the containment took effect (a new interrupt, a re-lookup or a replay
@@ -756,7 +757,9 @@ Registers
      - MSG_VECTOR
      - RW
      - 0
-     - bits 7:0 vector, bits 9:8 kind of the own message
+     - bits 7:0 vector, bits 9:8 kind of the own message (a write whose
+       bits 9:8 are 3 leaves the kind unchanged and still writes the vector,
+       so the kind is never 3)
    * - 0x020
      - TABLE_BASE_LO
      - RW
@@ -824,7 +827,7 @@ Registers
      - bits 14:0, index of the next record to write
    * - 0x064
      - LOG_DROPS
-     - RO, a write clears
+     - RO, a write with any ``pstrb`` bit set clears
      - 0
      - faults dropped, saturating at 0xFFFFFFFF
    * - 0x070
@@ -841,15 +844,19 @@ Registers
        contained now
    * - 0x078
      - CONTAIN_DROPS
-     - RO, a write clears
+     - RO, a write with any ``pstrb`` bit set clears
      - 0
      - interrupts of contained requesters dropped, saturating
 
-Index fields of ring registers are taken modulo the ring size. Bits of the
-base registers below the 4 KiB alignment, and bits outside the listed fields,
-read as 0 and ignore writes. The block reads ``TABLE_BASE`` and
-``TABLE_SIZE`` at each fetch, so a change takes effect for the fetches that
-start after it, and software must invalidate every entry after changing them.
+Index fields of ring registers are taken modulo the ring size, and a read
+returns the value written (0x7FFF after a write of 0x7FFF to a ring of 256
+entries). Bits of the base registers below the 4 KiB alignment, and bits
+outside the listed fields, read as 0 and ignore writes. The block reads
+``TABLE_BASE`` and ``TABLE_SIZE`` at each fetch, so a change takes effect for
+the fetches that start after it, and software must invalidate every entry
+after changing them. A fetch that reads its entry again because an
+invalidation made it stale takes ``TABLE_BASE`` anew for that read, as a
+fetch that starts then would.
 
 Reset
 -----
