@@ -848,9 +848,11 @@ Registers
      - 0
      - interrupts of contained requesters dropped, saturating
 
-Index fields of ring registers are taken modulo the ring size, and a read
-returns the value written (0x7FFF after a write of 0x7FFF to a ring of 256
-entries). Bits of the base registers below the 4 KiB alignment, and bits
+Index fields of ring registers are taken modulo the ring size. A read of
+``CMD_TAIL`` or ``LOG_HEAD`` returns the value written (0x7FFF after a write
+of 0x7FFF to a ring of 256 entries), and a write of ``CMD_HEAD`` or
+``LOG_TAIL``, which the block moves, keeps only the bits below the ring
+size (0xFF in that case). Bits of the base registers below the 4 KiB alignment, and bits
 outside the listed fields, read as 0 and ignore writes. The block reads
 ``TABLE_BASE`` and ``TABLE_SIZE`` at each fetch, so a change takes effect for
 the fetches that start after it, and software must invalidate every entry
