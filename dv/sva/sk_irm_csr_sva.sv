@@ -98,7 +98,8 @@ module sk_irm_csr_sva (
     input logic st_cmd_busy,
     input logic cfg_cmd_head_write,
     input logic cfg_log_en,
-    input logic cfg_log_tail_write
+    input logic cfg_log_tail_write,
+    input logic [`IRM_KIND_W-1:0] cfg_msg_kind
 );
 
   // pslverr only in the access phase
@@ -113,6 +114,10 @@ module sk_irm_csr_sva (
   a_tail_write_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       cfg_log_tail_write |-> !cfg_log_en);
+
+  // own message kind
+  a_msg_kind_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_msg_kind != `IRM_KIND_RSVD);
 
 endmodule
 

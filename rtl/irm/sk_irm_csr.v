@@ -65,7 +65,8 @@ module sk_irm_csr (
   reg [STICKY_W-1:0] sticky_reg;
   reg [`IRM_IRQ_W-1:0] irq_enable_reg;
   reg [31:0] msg_dest_reg;
-  reg [MSG_VECTOR_W-1:0] msg_vector_reg;
+  reg [`IRM_VECTOR_W-1:0] msg_vector_reg;
+  reg [`IRM_KIND_W-1:0] msg_kind_reg;
   reg [BASE_LO_W-1:0] table_lo_reg;
   reg [BASE_HI_W-1:0] table_hi_reg;
   reg [`IRM_TABLE_SIZE_W-1:0] table_size_reg;
@@ -108,7 +109,7 @@ module sk_irm_csr (
       `IRM_REG_IRQ_STATUS:     view[`IRM_IRQ_W-1:0] = st_irq_status;
       `IRM_REG_IRQ_ENABLE:     view[`IRM_IRQ_W-1:0] = irq_enable_reg;
       `IRM_REG_MSG_DEST:       view = msg_dest_reg;
-      `IRM_REG_MSG_VECTOR:     view[MSG_VECTOR_W-1:0] = msg_vector_reg;
+      `IRM_REG_MSG_VECTOR:     view[MSG_VECTOR_W-1:0] = {msg_kind_reg, msg_vector_reg};
       `IRM_REG_TABLE_BASE_LO:  view[31:12] = table_lo_reg;
       `IRM_REG_TABLE_BASE_HI:  view[BASE_HI_W-1:0] = table_hi_reg;
       `IRM_REG_TABLE_SIZE:     view[`IRM_TABLE_SIZE_W-1:0] = table_size_reg;
@@ -152,12 +153,18 @@ module sk_irm_csr (
   // every field
   wire [31:0] merged = (view & ~mask) | wdata;
 
+  // kind 3 is reserved on m_int, so a write of it keeps the stored kind and
+  // still takes the vector byte
+  wire [`IRM_KIND_W-1:0] merged_kind = merged[MSG_VECTOR_W-1:`IRM_VECTOR_W];
+  wire kind_legal = (merged_kind != `IRM_KIND_RSVD);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       ctrl_reg       <= {CTRL_W{1'b0}};
       irq_enable_reg <= {`IRM_IRQ_W{1'b0}};
       msg_dest_reg   <= 32'd0;
-      msg_vector_reg <= {MSG_VECTOR_W{1'b0}};
+      msg_vector_reg <= {`IRM_VECTOR_W{1'b0}};
+      msg_kind_reg   <= `IRM_KIND_FIXED;
       table_lo_reg   <= {BASE_LO_W{1'b0}};
       table_hi_reg   <= {BASE_HI_W{1'b0}};
       table_size_reg <= {`IRM_TABLE_SIZE_W{1'b0}};
@@ -175,7 +182,10 @@ module sk_irm_csr (
         `IRM_REG_CTRL:          ctrl_reg <= merged[CTRL_W-1:0];
         `IRM_REG_IRQ_ENABLE:    irq_enable_reg <= merged[`IRM_IRQ_W-1:0];
         `IRM_REG_MSG_DEST:      msg_dest_reg <= merged;
-        `IRM_REG_MSG_VECTOR:    msg_vector_reg <= merged[MSG_VECTOR_W-1:0];
+        `IRM_REG_MSG_VECTOR: begin
+          msg_vector_reg <= merged[`IRM_VECTOR_W-1:0];
+          if (kind_legal) msg_kind_reg <= merged_kind;
+        end
         `IRM_REG_TABLE_BASE_LO: table_lo_reg <= merged[31:12];
         `IRM_REG_TABLE_BASE_HI: table_hi_reg <= merged[BASE_HI_W-1:0];
         `IRM_REG_TABLE_SIZE:    table_size_reg <= merged[`IRM_TABLE_SIZE_W-1:0];
@@ -226,8 +236,8 @@ module sk_irm_csr (
   assign cfg_compat_pass = ctrl_reg[`IRM_CTRL_COMPAT_PASS];
   assign cfg_msg_en = ctrl_reg[`IRM_CTRL_MSG_EN];
   assign cfg_msg_dest = msg_dest_reg;
-  assign cfg_msg_vector = msg_vector_reg[`IRM_VECTOR_W-1:0];
-  assign cfg_msg_kind = msg_vector_reg[MSG_VECTOR_W-1:`IRM_VECTOR_W];
+  assign cfg_msg_vector = msg_vector_reg;
+  assign cfg_msg_kind = msg_kind_reg;
   assign cfg_irq_enable = irq_enable_reg;
   assign cfg_table_base = {table_hi_reg, table_lo_reg};
   assign cfg_table_size = table_size_reg;
