@@ -158,10 +158,19 @@ slot. The choice is made in cycle 3 and takes effect with the registered
 cycle-4 result. A parked slot is looked up again, round robin, when an engine
 is free, and a new re-lookup waits until the previous one has left cycle 4, so
 that parked slots cannot crowd the port while the free signal lags. An engine
-holds the handle, the set index of its first miss, the entry address formed
-from the table base when the fetch starts, the entry read, a 32-bit mask of
-waiting slots with the next slot to replay kept one-hot in a register, and a
-stale bit.
+holds the handle, the set index of its first miss, the entry read, a 32-bit
+mask of waiting slots with the next slot to replay kept one-hot in a register,
+a stale bit, and an error bit with its cause. It holds no address.
+
+Every read of an engine, the first and each read again, is formed when the
+read-address arbiter grants it. The granted engine's handle is added to the
+current ``TABLE_BASE`` and the address is registered at the issue point, so a
+read that is issued after a change of ``TABLE_BASE`` uses the new base. An
+engine requests the read only while its handle is inside the current
+``TABLE_SIZE``. An engine whose handle is beyond it issues no read, skips the
+fill, and each of its replays faults with HANDLE_RANGE, as does a miss that
+joins it afterwards. The interrupts that end this way are not counted for
+containment.
 
 Free engines are kept for parked slots. ``sk_irm_msi`` drives ``alloc_ok``
 low while a slot is parked, a re-lookup is in cycles 1 to 4, or a PARK result

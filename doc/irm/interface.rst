@@ -857,8 +857,10 @@ outside the listed fields, read as 0 and ignore writes. The block reads
 ``TABLE_BASE`` and ``TABLE_SIZE`` at each fetch, so a change takes effect for
 the fetches that start after it, and software must invalidate every entry
 after changing them. A fetch that reads its entry again because an
-invalidation made it stale takes ``TABLE_BASE`` anew for that read, as a
-fetch that starts then would.
+invalidation made it stale takes ``TABLE_BASE`` and ``TABLE_SIZE`` anew for
+that read, as a fetch that starts then would. A read whose handle is beyond
+the table at that time is not made, and every interrupt waiting on it, or
+joining it before it ends, faults with HANDLE_RANGE.
 
 Reset
 -----

@@ -170,7 +170,12 @@ module sk_irm_cache_fetch_sva (
     input logic [              `IRM_FETCHES-1:0] joinable,
     input logic                                  req_valid_reg,
     input logic [                 `IRM_OP_W-1:0] req_op_reg,
-    input logic [               `IRM_SLOT_W-1:0] req_slot_reg
+    input logic [               `IRM_SLOT_W-1:0] req_slot_reg,
+    input logic                                  ar_load,
+    input logic [              `IRM_FETCHES-1:0] ar_grant,
+    input logic [                 `IRM_PA_W-1:0] fetch_ar_addr,
+    input logic [                          39:0] cfg_table_base,
+    input logic [         `IRM_TABLE_SIZE_W-1:0] cfg_table_size
 );
 
   localparam int FETCHES = `IRM_FETCHES;
@@ -208,6 +213,30 @@ module sk_irm_cache_fetch_sva (
     end
     return seen;
   endfunction
+
+  function automatic logic [HANDLE_W-1:0] granted_handle(
+      input logic [FETCHES-1:0] grant, input logic [FETCHES*HANDLE_W-1:0] handles);
+    logic [HANDLE_W-1:0] picked = '0;
+    for (int f = 0; f < FETCHES; f++) begin
+      if (grant[f]) picked |= handles[f*HANDLE_W+:HANDLE_W];
+    end
+    return picked;
+  endfunction
+
+  // every entry read, first or again, is at the table base of its issue cycle
+  // and inside the table size of that cycle
+  a_read_at_base :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_load |=> fetch_ar_addr == {$past(
+      cfg_table_base
+  ), 12'h000} + {$past(
+      granted_handle(ar_grant, handle)
+  ), 4'h0});
+  a_read_in_table :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_load |-> (32'(granted_handle(
+      ar_grant, handle
+  )) >> (cfg_table_size + 1)) == 0);
+  a_read_granted_once :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_load |-> $onehot(ar_grant));
 
   // one open fetch per handle, and a slot waits on one fetch at most
   a_one_fetch_per_handle :
@@ -249,7 +278,9 @@ module sk_irm_cache_engine_sva (
     input logic                  held,
     input logic                  in_cycle1,
     input logic                  read_take,
+    input logic                  range_end,
     input logic                  beat,
+    input logic                  want_read,
     input logic                  want_fill,
     input logic                  want_replay,
     input logic                  take_fill,
@@ -287,6 +318,10 @@ module sk_irm_cache_engine_sva (
   assert property (@(posedge clk) disable iff (!rst_n) alloc |-> state_reg == ST_IDLE);
   a_read_once :
   assert property (@(posedge clk) disable iff (!rst_n) read_take |-> state_reg == ST_READ);
+  a_range_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n) range_end |-> !want_read && !read_take);
+  a_range_to_replay :
+  assert property (@(posedge clk) disable iff (!rst_n) range_end |=> state_reg == ST_REPLAY);
   a_beat_expected :
   assert property (@(posedge clk) disable iff (!rst_n) beat |-> state_reg == ST_WAIT);
   a_fill_wanted :
@@ -319,6 +354,8 @@ module sk_irm_cache_engine_sva (
   cover property (@(posedge clk) disable iff (!rst_n) beat && stale_reg);
   c_stale_after_fill :
   cover property (@(posedge clk) disable iff (!rst_n) state_reg == ST_REPLAY && stale_reg);
+  c_range_end :
+  cover property (@(posedge clk) disable iff (!rst_n) range_end && $past(beat));
 
 endmodule
 

@@ -372,7 +372,8 @@ module sk_irm (
       .fetch_r_engine (fetch_r_engine),
       .fetch_r_data   (fetch_r_data),
       .fetch_r_error  (fetch_r_error),
-      .cfg_table_base (cfg_table_base)
+      .cfg_table_base (cfg_table_base),
+      .cfg_table_size (cfg_table_size)
   );
 
   sk_irm_post u_post (

@@ -1,62 +1,63 @@
 `include "sk_irm_defs.vh"
 
 module sk_irm_cache (
-    input  wire                        clk,
-    input  wire                        rst_n,
-    input  wire                        p1_valid,
-    input  wire [       `IRM_OP_W-1:0] p1_op,
-    input  wire [     `IRM_SLOT_W-1:0] p1_slot,
-    input  wire [    `IRM_FETCH_W-1:0] p1_fetch,
-    input  wire [      `IRM_RID_W-1:0] p1_rid,
-    input  wire [   `IRM_HANDLE_W-1:0] p1_handle,
-    input  wire [      `IRM_SET_W-1:0] p1_set,
-    input  wire [ `IRM_MSI_ADDR_W-1:0] p1_addr,
-    input  wire [ `IRM_MSI_DATA_W-1:0] p1_data,
-    input  wire [     `IRM_CODE_W-1:0] p1_code,
-    input  wire [                 4:0] p1_count,
-    input  wire                        p1_kill,
-    input  wire                        p1_epoch,
-    output wire                        req_valid,
-    input  wire                        req_ready,
-    output wire [       `IRM_OP_W-1:0] req_op,
-    output wire [    `IRM_FETCH_W-1:0] req_fetch,
-    output wire [     `IRM_SLOT_W-1:0] req_slot,
-    output wire                        fetch_free,
-    input  wire                        alloc_ok,
-    output wire                        p4_valid,
-    output wire [      `IRM_RES_W-1:0] p4_result,
-    output wire [     `IRM_SLOT_W-1:0] p4_slot,
-    output wire                        p4_replay,
-    output wire [     `IRM_CODE_W-1:0] p4_code,
-    output wire [      `IRM_RID_W-1:0] p4_rid,
-    output wire [   `IRM_HANDLE_W-1:0] p4_handle,
-    output wire [                 1:0] cache_busy,
-    output wire                        dq_valid,
-    output wire [     `IRM_DEST_W-1:0] dq_dest,
-    output wire [   `IRM_VECTOR_W-1:0] dq_vector,
-    output wire [     `IRM_KIND_W-1:0] dq_kind,
-    output wire                        dq_epoch,
-    output wire                        pb_valid,
-    output wire [`IRM_WORD_ADDR_W-1:0] pb_word,
-    output wire [                 5:0] pb_bit,
-    output wire                        pb_urgent,
-    output wire                        pb_epoch,
-    output wire [      `IRM_RID_W-1:0] pb_rid,
-    output wire [   `IRM_HANDLE_W-1:0] pb_handle,
-    output wire                        pf_valid,
-    output wire [     `IRM_CODE_W-1:0] pf_code,
-    output wire [      `IRM_RID_W-1:0] pf_rid,
-    output wire [   `IRM_HANDLE_W-1:0] pf_handle,
-    output wire [                63:0] pf_info,
-    output wire                        fetch_ar_valid,
-    input  wire                        fetch_ar_ready,
-    output wire [    `IRM_FETCH_W-1:0] fetch_ar_engine,
-    output wire [       `IRM_PA_W-1:0] fetch_ar_addr,
-    input  wire                        fetch_r_valid,
-    input  wire [    `IRM_FETCH_W-1:0] fetch_r_engine,
-    input  wire [ `IRM_AXI_DATA_W-1:0] fetch_r_data,
-    input  wire                        fetch_r_error,
-    input  wire [                39:0] cfg_table_base
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire                         p1_valid,
+    input  wire [        `IRM_OP_W-1:0] p1_op,
+    input  wire [      `IRM_SLOT_W-1:0] p1_slot,
+    input  wire [     `IRM_FETCH_W-1:0] p1_fetch,
+    input  wire [       `IRM_RID_W-1:0] p1_rid,
+    input  wire [    `IRM_HANDLE_W-1:0] p1_handle,
+    input  wire [       `IRM_SET_W-1:0] p1_set,
+    input  wire [  `IRM_MSI_ADDR_W-1:0] p1_addr,
+    input  wire [  `IRM_MSI_DATA_W-1:0] p1_data,
+    input  wire [      `IRM_CODE_W-1:0] p1_code,
+    input  wire [                  4:0] p1_count,
+    input  wire                         p1_kill,
+    input  wire                         p1_epoch,
+    output wire                         req_valid,
+    input  wire                         req_ready,
+    output wire [        `IRM_OP_W-1:0] req_op,
+    output wire [     `IRM_FETCH_W-1:0] req_fetch,
+    output wire [      `IRM_SLOT_W-1:0] req_slot,
+    output wire                         fetch_free,
+    input  wire                         alloc_ok,
+    output wire                         p4_valid,
+    output wire [       `IRM_RES_W-1:0] p4_result,
+    output wire [      `IRM_SLOT_W-1:0] p4_slot,
+    output wire                         p4_replay,
+    output wire [      `IRM_CODE_W-1:0] p4_code,
+    output wire [       `IRM_RID_W-1:0] p4_rid,
+    output wire [    `IRM_HANDLE_W-1:0] p4_handle,
+    output wire [                  1:0] cache_busy,
+    output wire                         dq_valid,
+    output wire [      `IRM_DEST_W-1:0] dq_dest,
+    output wire [    `IRM_VECTOR_W-1:0] dq_vector,
+    output wire [      `IRM_KIND_W-1:0] dq_kind,
+    output wire                         dq_epoch,
+    output wire                         pb_valid,
+    output wire [ `IRM_WORD_ADDR_W-1:0] pb_word,
+    output wire [                  5:0] pb_bit,
+    output wire                         pb_urgent,
+    output wire                         pb_epoch,
+    output wire [       `IRM_RID_W-1:0] pb_rid,
+    output wire [    `IRM_HANDLE_W-1:0] pb_handle,
+    output wire                         pf_valid,
+    output wire [      `IRM_CODE_W-1:0] pf_code,
+    output wire [       `IRM_RID_W-1:0] pf_rid,
+    output wire [    `IRM_HANDLE_W-1:0] pf_handle,
+    output wire [                 63:0] pf_info,
+    output wire                         fetch_ar_valid,
+    input  wire                         fetch_ar_ready,
+    output wire [     `IRM_FETCH_W-1:0] fetch_ar_engine,
+    output wire [        `IRM_PA_W-1:0] fetch_ar_addr,
+    input  wire                         fetch_r_valid,
+    input  wire [     `IRM_FETCH_W-1:0] fetch_r_engine,
+    input  wire [  `IRM_AXI_DATA_W-1:0] fetch_r_data,
+    input  wire                         fetch_r_error,
+    input  wire [                 39:0] cfg_table_base,
+    input  wire [`IRM_TABLE_SIZE_W-1:0] cfg_table_size
 );
 
   localparam OP_W = `IRM_OP_W;
@@ -233,6 +234,7 @@ module sk_irm_cache (
   wire c3_wait;
   wire [ENTRY_W-1:0] eng_entry;
   wire eng_error;
+  wire eng_range;
   wire [ENTRY_W-1:0] entry = s3_replay ? eng_entry : ram_rdata;
 
   wire present;
@@ -293,7 +295,7 @@ module sk_irm_cache (
       code   = {CODE_W{1'b0}};
     end else if (s3_replay && eng_error) begin
       result = `IRM_RES_FAULT;
-      code   = `IRM_CODE_TABLE_READ;
+      code   = eng_range ? `IRM_CODE_HANDLE_RANGE : `IRM_CODE_TABLE_READ;
     end else if (s3_pass) begin
       result = `IRM_RES_REMAP;
       code   = {CODE_W{1'b0}};
@@ -396,6 +398,7 @@ module sk_irm_cache (
       .c3_wait        (c3_wait),
       .c3_entry       (eng_entry),
       .c3_error       (eng_error),
+      .c3_range       (eng_range),
       .req_valid      (req_valid),
       .req_ready      (req_ready),
       .req_op         (req_op),
@@ -410,7 +413,8 @@ module sk_irm_cache (
       .fetch_r_engine (fetch_r_engine),
       .fetch_r_data   (fetch_r_data),
       .fetch_r_error  (fetch_r_error),
-      .cfg_table_base (cfg_table_base)
+      .cfg_table_base (cfg_table_base),
+      .cfg_table_size (cfg_table_size)
   );
 
   // outputs

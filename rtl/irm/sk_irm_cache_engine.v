@@ -6,7 +6,6 @@ module sk_irm_cache_engine (
     input  wire                     alloc,
     input  wire [`IRM_HANDLE_W-1:0] alloc_handle,
     input  wire [   `IRM_SET_W-1:0] alloc_set,
-    input  wire [    `IRM_PA_W-1:0] alloc_addr,
     input  wire                     join_slot,
     input  wire [   `IRM_SLOTS-1:0] join_bit,
     input  wire                     take_replay,
@@ -24,6 +23,7 @@ module sk_irm_cache_engine (
     input  wire                     beat_error,
     input  wire                     beat_bad,
     input  wire [ `IRM_ENTRY_W-1:0] beat_data,
+    input  wire [`IRM_HANDLE_W-1:0] beyond,
     output wire                     open,
     output wire                     want_read,
     output wire                     joinable,
@@ -32,11 +32,11 @@ module sk_irm_cache_engine (
     output wire                     stale,
     output wire [`IRM_HANDLE_W-1:0] handle,
     output wire [   `IRM_SET_W-1:0] set,
-    output wire [    `IRM_PA_W-1:0] addr,
     output wire [   `IRM_SLOTS-1:0] mask,
     output wire [   `IRM_SLOTS-1:0] first,
     output wire [ `IRM_ENTRY_W-1:0] entry,
     output wire                     error,
+    output wire                     range_fault,
     output wire                     bad
 );
 
@@ -56,15 +56,21 @@ module sk_irm_cache_engine (
   reg [SLOTS-1:0] above_reg;
   reg [`IRM_HANDLE_W-1:0] handle_reg;
   reg [`IRM_SET_W-1:0] set_reg;
-  reg [`IRM_PA_W-1:0] addr_reg;
   reg [`IRM_ENTRY_W-1:0] entry_reg;
   reg error_reg;
+  reg range_fault_reg;
   reg bad_reg;
 
   wire                     inv_hit = inv && (state_reg != ST_IDLE) &&
       (((handle_reg ^ inv_handle) & inv_mask) == {`IRM_HANDLE_W{1'b0}});
   wire stale_now = stale_reg || inv_hit;
   wire keep = beat && (state_reg == ST_WAIT) && !stale_now;
+
+  // every read, the first and each one again, is checked against the table
+  // size of its own cycle. A handle beyond the table ends the read without a
+  // memory access, and its replays fault as a handle out of range.
+  wire in_range = !(|({1'b0, handle_reg[`IRM_HANDLE_W-1:1]} & beyond));
+  wire range_end = (state_reg == ST_READ) && !in_range;
 
   // replays take the waiting slots round robin, the lowest above the slot
   // replayed last and then the lowest, so a slot that joins late cannot pass
@@ -101,6 +107,8 @@ module sk_irm_cache_engine (
       ST_READ: begin
         if (read_take) begin
           state_next = ST_WAIT;
+        end else if (range_end) begin
+          state_next = ST_REPLAY;
         end
       end
       ST_WAIT: begin
@@ -143,12 +151,12 @@ module sk_irm_cache_engine (
         above_reg <= above_next;
       end
 
-      // an invalidation in the cycle of the read's issue keeps the mark, so the
-      // engine may read once more than needed
+      // an invalidation in the cycle of the read's issue or of its range end
+      // keeps the mark, so the engine may read once more than needed
       if (close) begin
         stale_reg <= 1'b0;
       end else begin
-        stale_reg <= inv_hit || (stale_reg && !read_take);
+        stale_reg <= inv_hit || (stale_reg && !read_take && !range_end);
       end
     end
   end
@@ -157,28 +165,32 @@ module sk_irm_cache_engine (
     if (alloc) begin
       handle_reg <= alloc_handle;
       set_reg    <= alloc_set;
-      addr_reg   <= alloc_addr;
     end
     if (keep) begin
       entry_reg <= beat_data;
       error_reg <= beat_error;
-      bad_reg   <= beat_bad;
+      range_fault_reg <= 1'b0;
+      bad_reg <= beat_bad;
+    end
+    if (range_end) begin
+      error_reg <= 1'b1;
+      range_fault_reg <= 1'b1;
     end
   end
 
   assign open = state_reg != ST_IDLE;
-  assign want_read = state_reg == ST_READ;
+  assign want_read = (state_reg == ST_READ) && in_range;
   assign joinable = (state_reg == ST_READ) || (state_reg == ST_WAIT) || (state_reg == ST_FILL);
   assign want_fill = (state_reg == ST_FILL) && !stale_reg;
   assign want_replay = (state_reg == ST_REPLAY) && !stale_reg && (|mask_reg);
   assign stale = stale_reg;
   assign handle = handle_reg;
   assign set = set_reg;
-  assign addr = addr_reg;
   assign mask = mask_reg;
   assign first = first_reg;
   assign entry = entry_reg;
   assign error = error_reg;
+  assign range_fault = range_fault_reg;
   assign bad = bad_reg;
 
 endmodule

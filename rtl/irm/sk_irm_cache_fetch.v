@@ -1,46 +1,48 @@
 `include "sk_irm_defs.vh"
 
 module sk_irm_cache_fetch (
-    input  wire                       clk,
-    input  wire                       rst_n,
-    input  wire                       c1_fill,
-    input  wire                       c1_replay,
-    input  wire                       c1_kill,
-    input  wire [   `IRM_FETCH_W-1:0] c1_fetch,
-    input  wire [    `IRM_SLOT_W-1:0] c1_slot,
-    input  wire                       c1_inv,
-    input  wire [  `IRM_HANDLE_W-1:0] c1_inv_handle,
-    input  wire [  `IRM_HANDLE_W-1:0] c1_inv_mask,
-    output wire                       c1_stale,
-    output wire [  `IRM_HANDLE_W-1:0] c1_handle,
-    output wire [     `IRM_SET_W-1:0] c1_set,
-    output wire                       c1_bad,
-    input  wire [   `IRM_FETCH_W-1:0] c2_fetch,
-    output wire [   `IRM_ENTRY_W-1:0] c2_entry,
-    input  wire                       c3_miss,
-    input  wire [    `IRM_SLOT_W-1:0] c3_slot,
-    input  wire [  `IRM_HANDLE_W-1:0] c3_handle,
-    input  wire [     `IRM_SET_W-1:0] c3_set,
-    input  wire [   `IRM_FETCH_W-1:0] c3_fetch,
-    input  wire                       c3_alloc_ok,
-    output wire                       c3_wait,
-    output wire [   `IRM_ENTRY_W-1:0] c3_entry,
-    output wire                       c3_error,
-    output wire                       req_valid,
-    input  wire                       req_ready,
-    output wire [      `IRM_OP_W-1:0] req_op,
-    output wire [   `IRM_FETCH_W-1:0] req_fetch,
-    output wire [    `IRM_SLOT_W-1:0] req_slot,
-    output wire                       fetch_free,
-    output wire                       fetch_ar_valid,
-    input  wire                       fetch_ar_ready,
-    output wire [   `IRM_FETCH_W-1:0] fetch_ar_engine,
-    output wire [      `IRM_PA_W-1:0] fetch_ar_addr,
-    input  wire                       fetch_r_valid,
-    input  wire [   `IRM_FETCH_W-1:0] fetch_r_engine,
-    input  wire [`IRM_AXI_DATA_W-1:0] fetch_r_data,
-    input  wire                       fetch_r_error,
-    input  wire [               39:0] cfg_table_base
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire                         c1_fill,
+    input  wire                         c1_replay,
+    input  wire                         c1_kill,
+    input  wire [     `IRM_FETCH_W-1:0] c1_fetch,
+    input  wire [      `IRM_SLOT_W-1:0] c1_slot,
+    input  wire                         c1_inv,
+    input  wire [    `IRM_HANDLE_W-1:0] c1_inv_handle,
+    input  wire [    `IRM_HANDLE_W-1:0] c1_inv_mask,
+    output wire                         c1_stale,
+    output wire [    `IRM_HANDLE_W-1:0] c1_handle,
+    output wire [       `IRM_SET_W-1:0] c1_set,
+    output wire                         c1_bad,
+    input  wire [     `IRM_FETCH_W-1:0] c2_fetch,
+    output wire [     `IRM_ENTRY_W-1:0] c2_entry,
+    input  wire                         c3_miss,
+    input  wire [      `IRM_SLOT_W-1:0] c3_slot,
+    input  wire [    `IRM_HANDLE_W-1:0] c3_handle,
+    input  wire [       `IRM_SET_W-1:0] c3_set,
+    input  wire [     `IRM_FETCH_W-1:0] c3_fetch,
+    input  wire                         c3_alloc_ok,
+    output wire                         c3_wait,
+    output wire [     `IRM_ENTRY_W-1:0] c3_entry,
+    output wire                         c3_error,
+    output wire                         c3_range,
+    output wire                         req_valid,
+    input  wire                         req_ready,
+    output wire [        `IRM_OP_W-1:0] req_op,
+    output wire [     `IRM_FETCH_W-1:0] req_fetch,
+    output wire [      `IRM_SLOT_W-1:0] req_slot,
+    output wire                         fetch_free,
+    output wire                         fetch_ar_valid,
+    input  wire                         fetch_ar_ready,
+    output wire [     `IRM_FETCH_W-1:0] fetch_ar_engine,
+    output wire [        `IRM_PA_W-1:0] fetch_ar_addr,
+    input  wire                         fetch_r_valid,
+    input  wire [     `IRM_FETCH_W-1:0] fetch_r_engine,
+    input  wire [  `IRM_AXI_DATA_W-1:0] fetch_r_data,
+    input  wire                         fetch_r_error,
+    input  wire [                 39:0] cfg_table_base,
+    input  wire [`IRM_TABLE_SIZE_W-1:0] cfg_table_size
 );
 
   localparam FETCHES = `IRM_FETCHES;
@@ -66,10 +68,10 @@ module sk_irm_cache_fetch (
   wire [FETCHES-1:0] want_replay;
   wire [FETCHES-1:0] stale;
   wire [FETCHES-1:0] error;
+  wire [FETCHES-1:0] range_fault;
   wire [FETCHES-1:0] bad;
   wire [FETCHES*HANDLE_W-1:0] handle;
   wire [FETCHES*SET_W-1:0] set;
-  wire [FETCHES*PA_W-1:0] addr;
   // waiting masks are read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire [FETCHES*SLOTS-1:0] mask;
@@ -88,19 +90,8 @@ module sk_irm_cache_fetch (
   reg [FETCH_W-1:0] ar_engine_reg;
   reg [PA_W-1:0] ar_addr_reg;
 
-  // entry address of a new fetch, from the table base at its start; the
-  // handle's upper bits add into the low base bits, and their carry picks the
-  // base above them or its increment
-  wire [UPPER_HANDLE_W:0] alloc_page = {1'b0, cfg_table_base[UPPER_HANDLE_W-1:0]} +
-      {1'b0, c3_handle[HANDLE_W-1:PAGE_HANDLE_W]};
-  wire [BASE_HIGH_W-1:0] base_high = cfg_table_base[BASE_W-1:UPPER_HANDLE_W];
-  wire [BASE_HIGH_W-1:0] base_high_next = base_high + 1'b1;
-  wire [PA_W-1:0] alloc_addr = {
-    alloc_page[UPPER_HANDLE_W] ? base_high_next : base_high,
-    alloc_page[UPPER_HANDLE_W-1:0],
-    c3_handle[PAGE_HANDLE_W-1:0],
-    {ENTRY_SHIFT{1'b0}}
-  };
+  // handles at or above 2^(size+1) are beyond the table
+  wire [HANDLE_W-1:0] beyond = {HANDLE_W{1'b1}} << cfg_table_size;
 
   // a miss joins the fetch of its handle, else takes a free engine, else
   // parks. While the slot unit holds engines for parked slots, only its
@@ -189,15 +180,30 @@ module sk_irm_cache_fetch (
   wire [FETCHES-1:0] ar_grant;
   wire ar_load = ar_load_slot && (|want_read);
   wire [FETCH_W-1:0] ar_index;
-  reg [PA_W-1:0] ar_addr;
+  reg [HANDLE_W-1:0] ar_handle;
   integer j;
 
   always @(*) begin
-    ar_addr = {PA_W{1'b0}};
+    ar_handle = {HANDLE_W{1'b0}};
     for (j = 0; j < FETCHES; j = j + 1) begin
-      ar_addr = ar_addr | ({PA_W{ar_grant[j]}} & addr[j*PA_W+:PA_W]);
+      ar_handle = ar_handle | ({HANDLE_W{ar_grant[j]}} & handle[j*HANDLE_W+:HANDLE_W]);
     end
   end
+
+  // the entry address is formed from the table base of the issue cycle, for
+  // the first read and every read again alike. The handle's upper bits add
+  // into the low base bits, and their carry picks the base above them or its
+  // increment.
+  wire [UPPER_HANDLE_W:0] ar_page = {1'b0, cfg_table_base[UPPER_HANDLE_W-1:0]} +
+      {1'b0, ar_handle[HANDLE_W-1:PAGE_HANDLE_W]};
+  wire [BASE_HIGH_W-1:0] base_high = cfg_table_base[BASE_W-1:UPPER_HANDLE_W];
+  wire [BASE_HIGH_W-1:0] base_high_next = base_high + 1'b1;
+  wire [PA_W-1:0] ar_addr = {
+    ar_page[UPPER_HANDLE_W] ? base_high_next : base_high,
+    ar_page[UPPER_HANDLE_W-1:0],
+    ar_handle[PAGE_HANDLE_W-1:0],
+    {ENTRY_SHIFT{1'b0}}
+  };
 
   sk_rr_arb #(
       .N(FETCHES)
@@ -282,7 +288,6 @@ module sk_irm_cache_fetch (
           .rst_n       (rst_n),
           .alloc       (alloc[f]),
           .alloc_handle(c3_handle),
-          .alloc_addr  (alloc_addr),
           .alloc_set   (c3_set),
           .join_slot   (join_slot[f]),
           .join_bit    (c3_bit),
@@ -301,6 +306,7 @@ module sk_irm_cache_fetch (
           .beat_error  (fetch_r_error),
           .beat_bad    (beat_bad),
           .beat_data   (fetch_r_data),
+          .beyond      (beyond),
           .open        (open[f]),
           .want_read   (want_read[f]),
           .joinable    (joinable[f]),
@@ -309,11 +315,11 @@ module sk_irm_cache_fetch (
           .stale       (stale[f]),
           .handle      (handle[f*HANDLE_W+:HANDLE_W]),
           .set         (set[f*SET_W+:SET_W]),
-          .addr        (addr[f*PA_W+:PA_W]),
           .mask        (mask[f*SLOTS+:SLOTS]),
           .first       (first[f*SLOTS+:SLOTS]),
           .entry       (entry[f*ENTRY_W+:ENTRY_W]),
           .error       (error[f]),
+          .range_fault (range_fault[f]),
           .bad         (bad[f])
       );
     end
@@ -329,6 +335,7 @@ module sk_irm_cache_fetch (
   assign c2_entry = entry[c2_fetch*ENTRY_W+:ENTRY_W];
   assign c3_entry = entry[c3_fetch*ENTRY_W+:ENTRY_W];
   assign c3_error = error[c3_fetch];
+  assign c3_range = range_fault[c3_fetch];
 
   assign req_valid = req_valid_reg;
   assign req_op = req_op_reg;

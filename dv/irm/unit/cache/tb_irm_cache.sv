@@ -9,8 +9,12 @@ module tb_irm_cache;
   localparam int CYCLE_LIMIT = 3000000;
   localparam logic [39:0] BASE_A = 40'h00_0004_2001;
   localparam logic [39:0] BASE_B = 40'h0F_FFFF_FF00;
+  localparam logic [39:0] BASE_OLD = 40'h00_0300_0000;
+  localparam logic [39:0] BASE_NEW = 40'h00_0300_0100;
+  localparam logic [3:0] SIZE_FULL = 4'd15;
 
   // fault codes of the specification
+  localparam int HANDLE_RANGE = 3;
   localparam int NOT_PRESENT = 4;
   localparam int RESERVED = 5;
   localparam int SOURCE = 6;
@@ -85,6 +89,7 @@ module tb_irm_cache;
   logic [127:0] fetch_r_data;
   logic fetch_r_error;
   logic [39:0] cfg_table_base;
+  logic [3:0] cfg_table_size;
 
   sk_irm_cache u_dut (
       .clk            (clk),
@@ -142,7 +147,8 @@ module tb_irm_cache;
       .fetch_r_engine (fetch_r_engine),
       .fetch_r_data   (fetch_r_data),
       .fetch_r_error  (fetch_r_error),
-      .cfg_table_base (cfg_table_base)
+      .cfg_table_base (cfg_table_base),
+      .cfg_table_size (cfg_table_size)
   );
 
   function automatic void fail(input string msg);
@@ -297,6 +303,7 @@ module tb_irm_cache;
   value_q_t hist_value[int];
   cycle_q_t hist_cycle[int];
   int reads_of[int];
+  logic [51:0] read_addr_of[int];
   logic [39:0] base_now = BASE_A;
 
   task automatic write_entry(input logic [15:0] h, input logic [127:0] e);
@@ -323,6 +330,11 @@ module tb_irm_cache;
   function automatic int read_count(input logic [15:0] h);
     if (reads_of.exists(h)) return reads_of[h];
     return 0;
+  endfunction
+
+  // the table holds 2^(TABLE_SIZE+1) entries
+  function automatic bit beyond_table(input logic [15:0] h);
+    return (32'(h) >> (cfg_table_size + 1)) != 0;
   endfunction
 
   // invalidations in the order they reached cycle 1
@@ -410,6 +422,7 @@ module tb_irm_cache;
   bit eng_out[FETCHES];
   logic [127:0] eng_data[FETCHES];
   bit eng_err[FETCHES];
+  bit eng_range[FETCHES];
   bit eng_has[FETCHES];
 
   typedef struct {
@@ -450,6 +463,7 @@ module tb_irm_cache;
     logic [127:0] entry;
     bit           err;
     bit           relook;
+    bit           range;
   } op_t;
 
   op_t cur_op;
@@ -497,7 +511,8 @@ module tb_irm_cache;
         bounce: 1'b0,
         entry: '0,
         err: 1'b0,
-        relook: 1'b0
+        relook: 1'b0,
+        range: 1'b0
     };
     return o;
   endfunction
@@ -749,6 +764,9 @@ module tb_irm_cache;
       `IRM_OP_REPLAY: begin
         if (op.bounce) begin
           ok = p4_result == `IRM_RES_MISS && !dq_valid && !pb_valid && !pf_valid && p4_code == 0;
+        end else if (op.range) begin
+          o  = fault_outcome(HANDLE_RANGE);
+          ok = outputs_match(o, op);
         end else if (op.err) begin
           o  = fault_outcome(TABLE_READ);
           ok = outputs_match(o, op);
@@ -814,6 +832,7 @@ module tb_irm_cache;
       eng_stale[f] = 1'b0;
       eng_out[f]   = 1'b0;
       eng_has[f]   = 1'b0;
+      eng_range[f] = 1'b0;
     end
     for (int i = 0; i < 3; i++) pipe[i] = idle_op();
     reads.delete();
@@ -854,7 +873,8 @@ module tb_irm_cache;
         op.bounce = eng_stale[op.fetch];
         op.entry  = eng_data[op.fetch];
         op.err    = eng_err[op.fetch];
-        if (!eng_has[op.fetch] && !op.bounce)
+        op.range  = eng_range[op.fetch] && !op.bounce;
+        if (!eng_has[op.fetch] && !op.bounce && !op.range)
           fail($sformatf("replay from engine %0d with no entry", op.fetch));
       end
       if (op.valid && op.op == `IRM_OP_LOOKUP) begin
@@ -874,7 +894,12 @@ module tb_irm_cache;
         last_progress = cyc;
         if (!eng_out[f]) fail($sformatf("beat for engine %0d with no read", f));
         eng_out[f] = 1'b0;
-        if (eng_stale[f]) begin
+        if (eng_stale[f] && beyond_table(eng_handle[f])) begin
+          // the engine ends its read again without a memory access
+          stat_stale_beat++;
+          eng_stale[f] = 1'b0;
+          eng_range[f] = 1'b1;
+        end else if (eng_stale[f]) begin
           stat_stale_beat++;
         end else begin
           eng_data[f] = fetch_r_data;
@@ -898,6 +923,7 @@ module tb_irm_cache;
         if (offset[3:0] != 4'd0 || offset[51:20] != '0) begin
           fail($sformatf("read address %h is not an entry of the table", fetch_ar_addr));
         end
+        if (beyond_table(h)) fail($sformatf("read of handle %h beyond the table", h));
         if (eng_out[f]) fail($sformatf("second read of engine %0d", f));
         for (int g = 0; g < FETCHES; g++) begin
           if (g != f && eng_out[g] && eng_known[g] && eng_handle[g] == h) begin
@@ -913,8 +939,10 @@ module tb_irm_cache;
         eng_known[f] = 1'b1;
         eng_out[f] = 1'b1;
         eng_has[f] = 1'b0;
+        eng_range[f] = 1'b0;
         eng_stale[f] = inv_since(h, ar_start - 1);
         reads_of[h] = read_count(h) + 1;
+        read_addr_of[h] = fetch_ar_addr;
         rd.engine = f;
         rd.handle = h;
         rd.due = cyc + $urandom_range(lat_max, lat_min);
@@ -1697,6 +1725,113 @@ module tb_irm_cache;
     $display("test base done");
   endtask
 
+  task automatic expect_read_at(input logic [15:0] h, input logic [39:0] base, input string what);
+    logic [51:0] want = {base, 12'h000} + {32'h0, h, 4'h0};
+    if (!read_addr_of.exists(h) || read_addr_of[h] != want) begin
+      fail($sformatf("%s: handle %h last read at %h, expected %h", what, h,
+                     read_addr_of.exists(h) ? read_addr_of[h] : '0, want));
+    end
+  endtask
+
+  task automatic move_table(input logic [39:0] base);
+    cfg_table_base = base;
+    base_now = base;
+  endtask
+
+  // the table moves while a read is out, and the invalidation that follows
+  // makes the engine read again at the new base
+  task automatic test_base_change();
+    logic [15:0] rid = 16'h0137;
+    logic [15:0] h = 16'h0037;
+    logic [127:0] old_entry = remap_entry(rid, 0, 8'h37, 0, 32'h0011_1111);
+    logic [127:0] new_entry = remap_entry(rid, 0, 8'h37, 1, 32'h0022_2222);
+    int ids[3];
+    int id;
+    move_table(BASE_OLD);
+    invalidate(16'h0, 16);
+
+    // stale beat, read again from the wait
+    write_entry(h, old_entry);
+    sample_issue_pct = 100;
+    mem_hold[h] = 1'b1;
+    ids[0] = lookup(rid, h);
+    wait_reads(h, 1);
+    expect_read_at(h, BASE_OLD, "first read");
+    move_table(BASE_NEW);
+    write_entry(h, new_entry);
+    invalidate(16'h0, 16);
+    mem_hold[h] = 1'b0;
+    expect_final(ids[0], `IRM_RES_REMAP, 0, "stale beat after a table move");
+    if (res_dest[ids[0]] != 32'h0022_2222) fail("stale beat after a table move: old entry used");
+    if (read_count(h) != 2) fail($sformatf("table move: %0d reads, expected 2", read_count(h)));
+    expect_read_at(h, BASE_NEW, "read after the table move");
+    id = lookup(rid, h);
+    expect_final(id, `IRM_RES_REMAP, 0, "lookup after the table move");
+    expect_hit(id, 1'b1, "lookup after the table move");
+    if (res_dest[id] != 32'h0022_2222) fail("lookup after the table move: old entry cached");
+    sample_issue_pct = 50;
+    wait_idle();
+
+    // stale fill, read again from the replays
+    h = 16'h0038;
+    move_table(BASE_OLD);
+    invalidate(16'h0, 16);
+    write_entry(h, old_entry);
+    mem_hold[h] = 1'b1;
+    for (int i = 0; i < 3; i++) ids[i] = lookup(rid, h);
+    for (int i = 0; i < 3; i++) wait_misses(ids[i], 1);
+    fills_only  = 1'b1;
+    mem_hold[h] = 1'b0;
+    while (!(req_valid && req_op == `IRM_OP_REPLAY)) @(posedge clk);
+    wait_cycles(3);
+    move_table(BASE_NEW);
+    write_entry(h, new_entry);
+    invalidate(16'h0, 16);
+    fills_only = 1'b0;
+    for (int i = 0; i < 3; i++) begin
+      expect_final(ids[i], `IRM_RES_REMAP, 0, "stale fill after a table move");
+      if (res_dest[ids[i]] != 32'h0022_2222) fail("stale fill after a table move: old entry used");
+    end
+    if (read_count(h) != 2) fail($sformatf("stale fill: %0d reads, expected 2", read_count(h)));
+    expect_read_at(h, BASE_NEW, "read again after the stale fill");
+    wait_idle();
+    move_table(BASE_A);
+    invalidate(16'h0, 16);
+    $display("test base_change done");
+  endtask
+
+  // the table shrinks while a read is out: the engine does not read beyond the
+  // new size, and its waiting interrupts fault as out of range
+  task automatic test_size_change();
+    logic [15:0] rid = 16'h0137;
+    logic [15:0] h = 16'h0237;
+    int ids[3];
+    int id;
+    cfg_table_size = 4'd9;
+    write_entry(h, remap_entry(rid, 0, 8'h37, 0, 32'h0011_1111));
+    mem_hold[h] = 1'b1;
+    for (int i = 0; i < 3; i++) ids[i] = lookup(rid, h);
+    for (int i = 0; i < 3; i++) wait_misses(ids[i], 1);
+    if (read_count(h) != 1) fail($sformatf("size change: %0d reads, expected 1", read_count(h)));
+    cfg_table_size = 4'd8;
+    invalidate(16'h0, 16);
+    mem_hold[h] = 1'b0;
+    for (int i = 0; i < 3; i++) expect_final(ids[i], `IRM_RES_FAULT, HANDLE_RANGE, "table shrunk");
+    if (read_count(h) != 1) fail("size change: a handle beyond the table was read");
+
+    // in range again, the next miss reads the entry
+    cfg_table_size = 4'd9;
+    invalidate(16'h0, 16);
+    id = lookup(rid, h);
+    expect_final(id, `IRM_RES_REMAP, 0, "table grown again");
+    expect_hit(id, 1'b0, "table grown again");
+    if (read_count(h) != 2) fail("size change: entry not read after the table grew");
+    wait_idle();
+    cfg_table_size = SIZE_FULL;
+    invalidate(16'h0, 16);
+    $display("test size_change done");
+  endtask
+
   // random traffic over a small set of handles and requesters
 
   logic [15:0] pool_handle[48];
@@ -1811,6 +1946,7 @@ module tb_irm_cache;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     cfg_table_base = BASE_A;
+    cfg_table_size = SIZE_FULL;
     for (int s = 0; s < SLOTS; s++) slot_state[s] = SLOT_FREE;
     for (int f = 0; f < FETCHES; f++) begin
       eng_known[f] = 1'b0;
@@ -1818,6 +1954,7 @@ module tb_irm_cache;
       eng_out[f]   = 1'b0;
       eng_has[f]   = 1'b0;
       eng_err[f]   = 1'b0;
+      eng_range[f] = 1'b0;
       eng_data[f]  = '0;
     end
     for (int i = 0; i < 3; i++) pipe[i] = idle_op();
@@ -1844,6 +1981,8 @@ module tb_irm_cache;
     test_checks();
     test_pass_fault_kill();
     test_base();
+    test_base_change();
+    test_size_change();
     test_random(3000);
 
     // reset with reads and replays in flight, then traffic again
