@@ -497,4 +497,16 @@ package sk_irm_ref_pkg;
     endcase
   endfunction
 
+  // value of a read-write register after a write with byte strobes
+  function automatic bit [31:0] rw_written(bit [11:0] offset, bit [31:0] old, bit [31:0] data,
+                                           bit [3:0] strobe);
+    bit [31:0] value;
+    value = old;
+    for (int b = 0; b < 4; b++) if (strobe[b]) value[8*b+:8] = data[8*b+:8];
+    value &= reg_info(offset).mask;
+    // kind 3 is reserved, and a write of it leaves the kind as it was
+    if (offset == REG_MSG_VECTOR && value[9:8] == 2'd3) value[9:8] = old[9:8];
+    return value;
+  endfunction
+
 endpackage

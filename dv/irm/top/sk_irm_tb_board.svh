@@ -53,6 +53,19 @@ typedef struct {
 // programmed state the model needs
 bit [51:0] table_base;
 int table_size;
+
+// Tables programmed since reset, newest last. A table is retired once the
+// completion wait behind its move has completed, and reach covers the size of
+// the table before it for interrupts that crossed a shrink.
+typedef struct {
+  bit [51:0] base;
+  int size;
+  int reach;
+  longint retired;
+} table_t;
+
+table_t tables[$];
+longint range_cut[int];
 bit compat_pass;
 bit [31:0] own_dest;
 bit [9:0] own_vector;
@@ -82,6 +95,18 @@ typedef struct {
 
 finish_t finished[int];
 int bound_skipped;
+
+// entry reads and m_int handshakes as seen at the ports
+typedef struct {
+  longint cycle;
+  bit [51:0] addr;
+} fetch_issue_t;
+
+fetch_issue_t fetch_log[$];
+longint fetch_issued[int][$];
+int late_reads;
+message_t int_log[$];
+message_t own_seen[$];
 
 function automatic longint completion_bound(int others, int commands);
   longint l;
@@ -146,7 +171,15 @@ always @(posedge clk) begin
   if (!rst_n) begin
     foreach (port_left[i]) port_left[i] = 0;
     foreach (channel_wait[i]) channel_wait[i] = 0;
+    fetch_issued.delete();
   end else begin
+    if (harness.m_int_valid && harness.m_int_ready)
+      int_log.push_back('{cycle, harness.m_int_dest, harness.m_int_vector, harness.m_int_kind});
+    if (harness.m_axi_arvalid && harness.m_axi_arready && harness.m_axi_arid >= ID_FETCH &&
+        harness.m_axi_arid < ID_CMD) begin
+      fetch_log.push_back('{cycle, harness.m_axi_araddr});
+      fetch_issued[int'(harness.m_axi_arid)].push_back(cycle);
+    end
     if (harness.m_int_valid && !harness.m_int_ready) int_refused = cycle;
     channel_wait[0] = harness.m_axi_awvalid && !harness.m_axi_awready ? channel_wait[0] + 1 : 0;
     channel_wait[1] = harness.m_axi_wvalid && !harness.m_axi_wready ? channel_wait[1] + 1 : 0;
@@ -308,6 +341,9 @@ function automatic void outcomes_of_track(track_t m, longint now, bit delivery,
         list.push_back(entry_outcome(known[i].value, m.rid));
   end else list.push_back(entry_outcome(read_line(table_base + 52'(16 * m.decode.handle)), m.rid));
   if (fetch_error.exists(int'(m.decode.handle))) list.push_back(fault_outcome(CODE_TABLE_READ));
+  // the interface leaves open how a read beyond a shrunk table ends
+  if (range_cut.exists(int'(m.decode.handle)) && m.accepted < range_cut[int'(m.decode.handle)])
+    list.push_back(fault_outcome(CODE_HANDLE_RANGE));
 endfunction
 
 function automatic void outcomes_of(int id, longint now, bit delivery, output outcome_t list[$]);
@@ -523,6 +559,7 @@ function automatic void match_message(message_t g);
   bit stale;
   if (own_enable && g.dest == own_dest) begin
     own_messages++;
+    own_seen.push_back(g);
     trace(NO_ENTRY, $sformatf("own message vector %h kind %0d", g.vector, g.kind));
     if (g.vector != own_vector[7:0] || g.kind != own_vector[9:8])
       fail($sformatf("own message vector %h kind %0d, MSG_VECTOR %h", g.vector, g.kind, own_vector));
@@ -928,13 +965,40 @@ function automatic void record_written(axi_event_t e);
   end
 endfunction
 
+// a new table, written to the registers by the caller
+function automatic void table_moved(bit [51:0] base, int size);
+  int reach;
+  reach = size;
+  if (tables.size() > 0 && tables[$].size > reach) reach = tables[$].size;
+  table_base = base;
+  table_size = size;
+  tables.push_back('{base, size, reach, 0});
+endfunction
+
+function automatic void retire_tables();
+  for (int i = 0; i < tables.size() - 1; i++) if (tables[i].retired == 0) tables[i].retired = cycle;
+endfunction
+
 function automatic void fetch_seen(axi_event_t e);
   int h;
-  if (e.addr < table_base || e.addr >= table_base + (52'd16 << (table_size + 1))) begin
+  int found;
+  longint issued;
+  issued = e.cycle;
+  if (fetch_issued.exists(e.id) && fetch_issued[e.id].size() > 0)
+    issued = fetch_issued[e.id].pop_front();
+  found = -1;
+  for (int i = tables.size() - 1; i >= 0 && found < 0; i--)
+    if (e.addr >= tables[i].base && e.addr < tables[i].base + (52'd16 << (tables[i].reach + 1)))
+      found = i;
+  if (found < 0) begin
     fail($sformatf("entry fetch at %h outside the table", e.addr));
     return;
   end
-  h = int'((e.addr - table_base) >> 4);
+  if (tables[found].retired != 0 && e.cycle > tables[found].retired) late_reads++;
+  if (tables[found].retired != 0 && issued > tables[found].retired)
+    fail($sformatf("entry fetch at %h issued at %0d from the table at %h, retired at %0d", e.addr,
+                   issued, tables[found].base, tables[found].retired));
+  h = int'((e.addr - tables[found].base) >> 4);
   if (fetch_count.exists(h)) fetch_count[h]++;
   else fetch_count[h] = 1;
   if (e.error) fetch_error[h] = 1'b1;
@@ -1046,7 +1110,12 @@ function automatic void board_reset();
   compat_pass = 1'b0;
   table_base = '0;
   table_size = 0;
+  tables.delete();
+  tables.push_back('{52'h0, 0, 0, 0});
+  range_cut.delete();
+  fetch_issued.delete();
   own_enable = 1'b0;
+  own_vector = '0;
   drops_base = 0;
   contain_drops_base = 0;
 endfunction

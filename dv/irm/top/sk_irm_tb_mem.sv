@@ -104,6 +104,21 @@ module sk_irm_tb_mem (
     strays.push_back('{write, id, resp});
   endfunction
 
+  // entry reads whose data a test holds back until it releases the line
+  bit read_held[bit [47:0]];
+
+  function automatic void hold_read(bit [51:0] address);
+    read_held[address[51:4]] = 1'b1;
+  endfunction
+
+  function automatic void release_read(bit [51:0] address);
+    read_held.delete(address[51:4]);
+  endfunction
+
+  function automatic bit held(response_t r);
+    return !r.stray && r.id >= ID_FETCH && r.id < ID_CMD && read_held.exists(r.addr[51:4]);
+  endfunction
+
   function automatic int outstanding();
     int n;
     n = 0;
@@ -317,7 +332,8 @@ module sk_irm_tb_mem (
     int best;
     best = -1;
     foreach (queue[i])
-      if (queue[i].due <= cycle && (best < 0 || queue[i].due < queue[best].due)) best = i;
+      if (queue[i].due <= cycle && !held(queue[i]) && (best < 0 || queue[i].due < queue[best].due))
+        best = i;
     return best;
   endfunction
 
@@ -340,6 +356,7 @@ module sk_irm_tb_mem (
       b_queue.delete();
       r_queue.delete();
       strays.delete();
+      read_held.delete();
       word_busy.delete();
       for (int i = 0; i < 32; i++) begin
         write_busy[i] = 1'b0;
@@ -370,7 +387,9 @@ module sk_irm_tb_mem (
         read_busy[arid] = 1'b1;
         busy_addr[arid] = araddr;
         r_queue.push_back('{int'(arid), araddr, 2'b00, '0,
-                            cycle + urange(mem_latency_min, mem_latency_max), 1'b0});
+                            cycle + urange(mem_latency_min, mem_latency_max) +
+                            (arid < ID_CMD && chance(fetch_hold_percent) ?
+                             urange(1, fetch_hold_max) : 0), 1'b0});
       end
       if (awvalid && awready) begin
         check_write(awid, awaddr, awlen, awsize, awburst, awatop);

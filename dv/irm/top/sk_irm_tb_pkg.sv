@@ -7,6 +7,10 @@ package sk_irm_tb_pkg;
   int mem_stall_percent = 10;
   int mem_hold_writes = 0;
 
+  // entry reads held back at random for up to fetch_hold_max cycles
+  int fetch_hold_percent = 0;
+  int fetch_hold_max = 1000;
+
   // interrupt sink and msi driver settings
   int int_stall_percent = 20;
   int msi_gap_percent = 0;

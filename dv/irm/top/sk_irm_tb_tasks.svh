@@ -51,11 +51,35 @@ task automatic set_ctrl(bit [31:0] value);
 endtask
 
 task automatic set_table(int size, bit [51:0] base = TABLE_AT);
-  table_base = base;
-  table_size = size;
+  table_moved(base, size);
   reg_write(REG_TABLE_BASE_LO, base[31:0]);
   reg_write(REG_TABLE_BASE_HI, 32'(base[51:32]));
   reg_write(REG_TABLE_SIZE, size);
+endtask
+
+// Software writes the new table, then its base and size. Handles beyond a
+// smaller table keep the line at their place in the new one as a value that
+// interrupts in flight may meet.
+task automatic move_table(bit [51:0] base, int size, bit [127:0] values[int]);
+  int old_size;
+  int beyond[$];
+  old_size = table_size;
+  foreach (values[h]) write_line(base + 52'(16 * h), values[h]);
+  table_moved(base, size);
+  foreach (values[h]) set_entry(h, values[h]);
+  foreach (versions[h]) if (h >= (1 << (size + 1)) && !values.exists(h)) beyond.push_back(h);
+  foreach (beyond[i]) begin
+    range_cut[beyond[i]] = cycle;
+    set_entry(beyond[i], read_line(base + 52'(16 * beyond[i])));
+  end
+  reg_write(REG_TABLE_BASE_LO, base[31:0]);
+  reg_write(REG_TABLE_BASE_HI, 32'(base[51:32]));
+  if (size != old_size) reg_write(REG_TABLE_SIZE, size);
+endtask
+
+task automatic set_msg_vector(bit [31:0] data, bit [3:0] strobe = 4'hF);
+  own_vector = 10'(rw_written(REG_MSG_VECTOR, 32'(own_vector), data, strobe));
+  reg_write(REG_MSG_VECTOR, data, strobe);
 endtask
 
 // containment is off unless a test turns it on
@@ -79,9 +103,8 @@ task automatic setup(int size = 7, int cmd_log = 0, int log_log = 0,
   reg_write(REG_CONTAIN_CTRL, 32'h0040_0000);
   reg_write(REG_IRQ_ENABLE, 32'h1F);
   own_dest = OWN_DEST;
-  own_vector = 10'h0A5;
   reg_write(REG_MSG_DEST, own_dest);
-  reg_write(REG_MSG_VECTOR, 32'(own_vector));
+  set_msg_vector(32'h0A5);
   set_ctrl(ctrl);
 endtask
 

@@ -645,9 +645,9 @@ task automatic test_registers();
           offsets[i] == REG_LOG_TAIL) begin
         if (data != 32'h7FFF && data != 32'hFF)
           fail($sformatf("index register %h reads %h after writing ones", offsets[i], data));
-      end else if (data != info.mask)
+      end else if (data != rw_written(offsets[i], info.reset, 32'hFFFF_FFFF, 4'hF))
         fail($sformatf("register %h reads %h after writing ones, expected %h", offsets[i], data,
-                       info.mask));
+                       rw_written(offsets[i], info.reset, 32'hFFFF_FFFF, 4'hF)));
       REG_RO, REG_W1C, REG_CLEAR:
       if (data != info.reset)
         fail($sformatf("register %h reads %h after a write of ones", offsets[i], data));
@@ -780,8 +780,7 @@ task automatic test_own_interrupt();
   invalidate(cmd_invalidate_all(), 1'b0, 1'b1);
   if (harness.irq) fail("irq high with MSG_EN set");
   reconcile("own message");
-  own_vector = 10'h2C3;
-  reg_write(REG_MSG_VECTOR, 32'(own_vector));
+  set_msg_vector(32'h2C3);
   int_stall_percent = 100;
   wait_cycles(4);
   own_messages = 0;
@@ -1036,6 +1035,329 @@ function automatic bit [127:0] random_entry(int h, bit [15:0] rids[$]);
   return remap_to(h, sid) | (128'h1 << urange(100, 127));
 endfunction
 
+// table moves
+localparam bit [51:0] OLD_TABLE = 52'h0_0030_0000_0000;
+localparam bit [51:0] NEW_TABLE = 52'h0_0030_0010_0000;
+localparam bit [15:0] MOVE_RID = 16'h0137;
+localparam int MOVE_HANDLE = 'h37;
+
+// first entry read at either address issued at or after the cycle, or -1
+function automatic int fetch_at(bit [51:0] first, bit [51:0] second, longint since);
+  foreach (fetch_log[i])
+    if (fetch_log[i].cycle >= since && (fetch_log[i].addr == first || fetch_log[i].addr == second))
+      return i;
+  return -1;
+endfunction
+
+task automatic wait_fetch_at(bit [51:0] first, bit [51:0] second, longint since, int timeout,
+                             output int index);
+  index = fetch_at(first, second, since);
+  while (index < 0 && cycle - since < timeout) begin
+    @(posedge clk);
+    index = fetch_at(first, second, since);
+  end
+endtask
+
+function automatic int messages_since(longint since, bit [31:0] mask, bit [31:0] dest);
+  int n;
+  n = 0;
+  foreach (int_log[i]) if (int_log[i].cycle > since && (int_log[i].dest & mask) == dest) n++;
+  return n;
+endfunction
+
+// An MSI of MOVE_HANDLE misses and its entry read is held while the table
+// moves. The read returns once CMD_HEAD has passed the invalidation, so the
+// fetch is stale by then and must read the new table.
+task automatic held_move(int size, bit [127:0] values[int], output int wait_index,
+                         output longint moved, output longint invalidated);
+  longint start;
+  int first;
+  int inv_index;
+  bit [31:0] head;
+  start = cycle;
+  harness.mem.hold_read(OLD_TABLE + 16 * MOVE_HANDLE);
+  send_handle(MOVE_RID, MOVE_HANDLE);
+  wait_fetch_at(OLD_TABLE + 16 * MOVE_HANDLE, OLD_TABLE + 16 * MOVE_HANDLE, start, 2000, first);
+  if (first < 0) fail("no entry read of handle 37h in the old table");
+  moved = cycle;
+  move_table(NEW_TABLE, size, values);
+  inv_index = cmd_tail;
+  inv_put(cmd_invalidate_all());
+  wait_index = cw_put(1'b1, 1'b0);
+  cmd_doorbell();
+  do reg_read(REG_CMD_HEAD, head); while (head == 32'(inv_index) && cycle - moved < 5000);
+  invalidated = cycle;
+  harness.mem.release_read(OLD_TABLE + 16 * MOVE_HANDLE);
+endtask
+
+task automatic test_table_move_stale_fetch();
+  bit [127:0] values[int];
+  int index;
+  int reread;
+  longint moved;
+  longint invalidated;
+  longint completed;
+  mem_latency_min = 4;
+  mem_latency_max = 4;
+  mem_stall_percent = 0;
+  int_stall_percent = 0;
+  start(9);
+  set_table(9, OLD_TABLE);
+  for (int h = 'h30; h < 'h40; h++) begin
+    set_entry(h, remap_entry(1'b1, 0, MOVE_RID, 8'(h), 2'd0, 32'h0011_1100 | 32'(h)));
+    values[h] = remap_entry(1'b1, 0, MOVE_RID, 8'(h), 2'd1, 32'h0022_2200 | 32'(h));
+  end
+  set_entry(MOVE_HANDLE, remap_entry(1'b1, 0, MOVE_RID, 8'h37, 2'd0, 32'h0011_1111));
+  values[MOVE_HANDLE] = remap_entry(1'b1, 0, MOVE_RID, 8'h37, 2'd1, 32'h0022_2222);
+
+  // neighbours cached from the old table
+  for (int h = 'h30; h < 'h40; h++) if (h != MOVE_HANDLE) send_handle(MOVE_RID, h);
+  reconcile("old table");
+
+  held_move(9, values, index, moved, invalidated);
+  wait_fetch_at(OLD_TABLE + 16 * MOVE_HANDLE, NEW_TABLE + 16 * MOVE_HANDLE, invalidated, 2000,
+                reread);
+  if (reread < 0) fail("entry of handle 37h not read again after its stale fetch");
+  else if (fetch_log[reread].addr != NEW_TABLE + 16 * MOVE_HANDLE)
+    fail($sformatf("entry of handle 37h read again at %h in cycle %0d, expected %h",
+                   fetch_log[reread].addr, fetch_log[reread].cycle,
+                   NEW_TABLE + 16 * MOVE_HANDLE));
+  cw_wait(index, 1'b1);
+  cmd_wait();
+  completed = cycle;
+  retire_tables();
+
+  for (int k = 0; k < 8; k++) begin
+    send_handle(MOVE_RID, MOVE_HANDLE);
+    send_handle(MOVE_RID, 'h30 + (k % 7));
+    wait_cycles(urange(0, 20));
+  end
+  reconcile("new table");
+
+  // the read was held past the invalidation, so nothing may use the old table
+  foreach (int_log[i])
+    if (int_log[i].cycle > moved && int_log[i].dest[31:16] == 16'h0011)
+      fail($sformatf("message dest %h vector %h kind %0d in cycle %0d from the old table",
+                     int_log[i].dest, int_log[i].vector, int_log[i].kind, int_log[i].cycle));
+    else if (int_log[i].cycle > moved && int_log[i].dest == 32'h0022_2222 &&
+             (int_log[i].vector != 8'h37 || int_log[i].kind != 2'd1))
+      fail($sformatf("message dest %h vector %h kind %0d in cycle %0d, expected vector 37 kind 1",
+                     int_log[i].dest, int_log[i].vector, int_log[i].kind, int_log[i].cycle));
+  expect_equal("messages of handle 37h from the new table",
+               messages_since(moved, 32'hFFFF_FFFF, 32'h0022_2222), 9);
+  expect_equal("messages of handle 37h after the completion wait",
+               messages_since(completed, 32'hFFFF_FFFF, 32'h0022_2222), 8);
+endtask
+
+// The same move with TABLE_SIZE cut to 3, which leaves the held handle 37h
+// beyond the new table. The line at its place in the new table is present, so
+// that a read there shows in the message.
+task automatic test_table_shrink_in_flight();
+  bit [127:0] values[int];
+  int index;
+  int reread;
+  int range_faults;
+  longint moved;
+  longint invalidated;
+  mem_latency_min = 4;
+  mem_latency_max = 4;
+  mem_stall_percent = 0;
+  int_stall_percent = 0;
+  start(9);
+  set_table(9, OLD_TABLE);
+  for (int h = 0; h < 16; h++) begin
+    set_entry(h, remap_entry(1'b1, 0, MOVE_RID, 8'(h), 2'd0, 32'h0011_1100 | 32'(h)));
+    values[h] = remap_entry(1'b1, 0, MOVE_RID, 8'(h), 2'd1, 32'h0022_2200 | 32'(h));
+  end
+  set_entry(MOVE_HANDLE, remap_entry(1'b1, 0, MOVE_RID, 8'h37, 2'd0, 32'h0011_1111));
+  write_line(NEW_TABLE + 16 * MOVE_HANDLE,
+             remap_entry(1'b1, 0, MOVE_RID, 8'h37, 2'd1, 32'h0033_3333));
+  for (int h = 0; h < 16; h++) send_handle(MOVE_RID, h);
+  reconcile("old table");
+
+  held_move(3, values, index, moved, invalidated);
+  wait_fetch_at(OLD_TABLE + 16 * MOVE_HANDLE, NEW_TABLE + 16 * MOVE_HANDLE, invalidated, 2000,
+                reread);
+  if (reread >= 0 && fetch_log[reread].addr == OLD_TABLE + 16 * MOVE_HANDLE)
+    fail($sformatf("entry of handle 37h read again at %h in cycle %0d, in the old table",
+                   fetch_log[reread].addr, fetch_log[reread].cycle));
+  cw_wait(index, 1'b1);
+  cmd_wait();
+  retire_tables();
+
+  for (int k = 0; k < 4; k++) begin
+    send_handle(MOVE_RID, MOVE_HANDLE);
+    send_handle(MOVE_RID, k);
+  end
+  reconcile("small table");
+
+  foreach (int_log[i])
+    if (int_log[i].cycle > moved && int_log[i].dest[31:16] == 16'h0011)
+      fail($sformatf("message dest %h vector %h kind %0d in cycle %0d from the old table",
+                     int_log[i].dest, int_log[i].vector, int_log[i].kind, int_log[i].cycle));
+  range_faults = 0;
+  foreach (records[i])
+    if (records[i].code == CODE_HANDLE_RANGE && records[i].handle == 16'(MOVE_HANDLE))
+      range_faults += int'(records[i].repeats) + 1;
+  if (range_faults < 4)
+    fail($sformatf("%0d HANDLE_RANGE faults of handle 37h, expected 4 after the move", range_faults));
+  expect_equal("messages of handles 0 to 3 from the new table",
+               messages_since(moved, 32'hFFFF_FF00, 32'h0022_2200), 4);
+  $display("table shrink: interrupt in flight read again %s, %0d messages from beyond the table, %0d HANDLE_RANGE faults",
+           reread < 0 ? "never" : $sformatf("at %h", fetch_log[reread].addr),
+           messages_since(moved, 32'hFFFF_FFFF, 32'h0033_3333), range_faults - 4);
+endtask
+
+// Entries of the random moves carry the table's round and the handle in DEST.
+// The source check of a handle is the same in every table, so an interrupt in
+// flight across a move is delivered from one table or the other and never
+// faults, which keeps the scoreboard's choice of interrupt for each message exact.
+function automatic bit [127:0] moved_entry(int round, int h, bit [15:0] rids[$]);
+  return remap_entry(1'b1, h % 3, rids[h % rids.size()], 8'($urandom), 2'(urange(0, 2)),
+                     32'h5000_0000 | 32'(round << 16) | 32'(h));
+endfunction
+
+// a retired table is scribbled, so any later use of it shows in the message
+function automatic void scribble_table(bit [51:0] base, int size);
+  for (int h = 0; h < (1 << (size + 1)); h++) begin
+    bit [127:0] e;
+    e = read_line(base + 52'(16 * h));
+    write_line(base + 52'(16 * h), remap_entry(1'b1, e[3:2] == 2'd3 ? 0 : int'(e[3:2]), e[31:16],
+                                               e[39:32], 2'd0, 32'hBAD0_0000 | 32'(h)));
+  end
+endfunction
+
+function automatic bit pending_from(int limit);
+  foreach (msi_pending[i]) if (int'(msi_pending[i].addr[19:4]) >= limit) return 1'b1;
+  return 1'b0;
+endfunction
+
+// rounds of table moves under remapped traffic, with entry reads held at random
+task automatic test_table_move_random();
+  bit [15:0] rids[$];
+  longint retired_at[int];
+  int rounds;
+  int limit;
+  int shrinks;
+  bit stop;
+  mem_stall_percent = 10;
+  int_stall_percent = 0;
+  fetch_hold_percent = 25;
+  fetch_hold_max = 800;
+  hang_bound = 20000;
+  start(8, 0, 1);
+  for (int d = 0; d < 12; d++) rids.push_back(16'h4000 + 16'(d * 256) + 16'($urandom % 256));
+  set_table(8, OLD_TABLE);
+  for (int h = 0; h < (1 << 9); h++) set_entry(h, moved_entry(0, h, rids));
+  rounds = 8;
+  limit = 1 << 9;
+  shrinks = 0;
+  stop = 1'b0;
+  fork
+    while (!stop) begin
+      int h;
+      while (msi_pending.size() > 8) @(posedge clk);
+      h = int'($urandom % (chance(70) ? 64 : limit));
+      send_handle(owner_of(versions[h][$].value, rids[$urandom % rids.size()]), h);
+      if (chance(30)) wait_cycles(urange(1, 20));
+    end
+    begin
+      for (int round = 1; round <= rounds; round++) begin
+        bit [127:0] values[int];
+        bit [51:0] old_base;
+        int old_size;
+        int size;
+        int pick;
+        wait_cycles(urange(300, 2500));
+        old_base = table_base;
+        old_size = table_size;
+        size = urange(5, 9);
+        if (size < old_size) shrinks++;
+        if ((1 << (size + 1)) < limit) limit = 1 << (size + 1);
+        while (pending_from(limit)) @(posedge clk);
+        for (int h = 0; h < (1 << (size + 1)); h++) values[h] = moved_entry(round, h, rids);
+        move_table(OLD_TABLE + (52'(round) << 20), size, values);
+        pick = int'($urandom % 3);
+        invalidate(cmd_invalidate_all(), pick != 1, pick != 0);
+        retired_at[round - 1] = cycle;
+        retire_tables();
+        scribble_table(old_base, old_size);
+        limit = 1 << (size + 1);
+        log_consume();
+      end
+      stop = 1'b1;
+    end
+  join
+  fetch_hold_percent = 0;
+  reconcile("table moves");
+
+  foreach (int_log[i]) begin
+    int round;
+    round = int'(int_log[i].dest[23:16]);
+    if (int_log[i].dest[31:20] == 12'hBAD)
+      fail($sformatf("message dest %h in cycle %0d from a scribbled table", int_log[i].dest,
+                     int_log[i].cycle));
+    else if (int_log[i].dest[31:24] == 8'h50 && retired_at.exists(round) &&
+             int_log[i].cycle > retired_at[round])
+      fail($sformatf("message dest %h in cycle %0d from the table of round %0d, retired at %0d",
+                     int_log[i].dest, int_log[i].cycle, round, retired_at[round]));
+  end
+  $display("table moves: %0d rounds, %0d shrinking, %0d messages, %0d HANDLE_RANGE faults",
+           rounds, shrinks, delivered, logged_faults(CODE_HANDLE_RANGE));
+  $display("table moves: %0d entry reads answered after their table retired", late_reads);
+endtask
+
+// MSG_VECTOR refuses kind 3 and keeps the kind it had
+task automatic msg_vector_expect(bit [31:0] data, bit [3:0] strobe, string what);
+  set_msg_vector(data, strobe);
+  reg_expect(REG_MSG_VECTOR, 32'hFFFF_FFFF, 32'(own_vector), what);
+endtask
+
+task automatic own_message_expect(string what);
+  int index;
+  own_messages = 0;
+  own_exact = 1;
+  own_seen.delete();
+  index = cw_put(1'b0, 1'b1);
+  reg_write(REG_IRQ_STATUS, 32'h1 << IRQ_CWAIT);
+  cmd_doorbell();
+  cw_wait(index, 1'b0);
+  cmd_wait();
+  reconcile(what);
+  foreach (own_seen[i])
+    if (own_seen[i].vector != own_vector[7:0] || own_seen[i].kind != own_vector[9:8])
+      fail($sformatf("%s: own message vector %h kind %0d, expected vector %h kind %0d", what,
+                     own_seen[i].vector, own_seen[i].kind, own_vector[7:0], own_vector[9:8]));
+endtask
+
+task automatic test_own_message_kind();
+  bit [31:0] back;
+  start();
+  reg_write(REG_IRQ_ENABLE, 32'h1 << IRQ_CWAIT);
+  set_ctrl(ctrl_value | (32'h1 << CTRL_MSG_EN));
+  msg_vector_expect(32'h3A5, 4'hF, "kind 3 over kind 0");
+  own_message_expect("kind 3 over kind 0");
+
+  msg_vector_expect(32'h1A5, 4'hF, "kind 1");
+  msg_vector_expect(32'h35A, 4'hF, "kind 3 over kind 1");
+  own_message_expect("kind 3 over kind 1");
+
+  // byte strobes
+  msg_vector_expect(32'h300, 4'b0010, "kind 3 in byte 1 alone");
+  msg_vector_expect(32'h3C3, 4'b0001, "vector byte alone");
+  msg_vector_expect(32'h200, 4'b0010, "kind 2 in byte 1 alone");
+  msg_vector_expect(32'hFFFF_FFFF, 4'hF, "ones");
+  own_message_expect("ones over kind 2");
+
+  // read in the transfer right after the write
+  harness.apb.write_read(REG_MSG_VECTOR, 32'h3A5, back);
+  own_vector = 10'(rw_written(REG_MSG_VECTOR, 32'(own_vector), 32'h3A5, 4'hF));
+  if (back != 32'(own_vector))
+    fail($sformatf("MSG_VECTOR reads %h in the transfer after a write of 3A5, expected %h", back,
+                   own_vector));
+  own_message_expect("kind 3 read back at once");
+endtask
+
 // each test runs in a process of its own, which keeps every process small
 int chosen = -1;
 bit test_over;
@@ -1172,6 +1494,30 @@ initial begin
   test_over = 1'b1;
 end
 
+initial begin
+  wait (chosen == 22);
+  test_table_move_stale_fetch();
+  test_over = 1'b1;
+end
+
+initial begin
+  wait (chosen == 23);
+  test_table_shrink_in_flight();
+  test_over = 1'b1;
+end
+
+initial begin
+  wait (chosen == 24);
+  test_table_move_random();
+  test_over = 1'b1;
+end
+
+initial begin
+  wait (chosen == 25);
+  test_own_message_kind();
+  test_over = 1'b1;
+end
+
 task automatic run_test(string name);
   case (name)
     "smoke": chosen = 0;
@@ -1196,6 +1542,10 @@ task automatic run_test(string name);
     "axi_unexpected": chosen = 19;
     "reset_mid_traffic": chosen = 20;
     "random": chosen = 21;
+    "table_move_stale_fetch": chosen = 22;
+    "table_shrink_in_flight": chosen = 23;
+    "table_move_random": chosen = 24;
+    "own_message_kind": chosen = 25;
     default: $fatal(1, "unknown test %s", name);
   endcase
   wait (test_over);
