@@ -4,7 +4,7 @@
 module tb_xstart;
 
   localparam int ResetCycles = 4;
-  localparam int ReadyLimit = 1100;
+  localparam int ReadyCycle = 2;
   localparam int WatchCycles = 1200;
 
   logic clk = 1'b0;
@@ -153,8 +153,8 @@ module tb_xstart;
     repeat (ResetCycles) @(posedge clk);
     rst_n <= 1'b1;
 
-    // control outputs from the first cycle after reset
-    for (int cycle = 0; cycle < WatchCycles; cycle++) begin
+    // cycle 1 is the first with rst_n high, each sampled at its falling edge
+    for (int cycle = 1; cycle <= WatchCycles; cycle++) begin
       @(negedge clk);
       if ($isunknown(control)) begin
         if (errors < 10) $error("cycle %0d after reset: control outputs %b", cycle, control);
@@ -163,11 +163,15 @@ module tb_xstart;
       if (ready_cycle < 0 && s_req_ready === 1'b1) ready_cycle = cycle;
     end
 
-    if (ready_cycle < 0 || ready_cycle > ReadyLimit)
-      $error("s_req_ready did not rise within %0d cycles of reset", ReadyLimit);
+    if (ready_cycle < 0)
+      $error("s_req_ready never high in %0d cycles after reset, expected cycle %0d", WatchCycles,
+             ReadyCycle);
+    else if (ready_cycle != ReadyCycle)
+      $error("s_req_ready first high in cycle %0d after reset, expected cycle %0d", ready_cycle,
+             ReadyCycle);
     else if (errors == 0)
       $display(
-          "TEST PASSED xstart: control outputs known, s_req_ready after %0d cycles", ready_cycle
+          "TEST PASSED xstart: control outputs known, s_req_ready high from cycle %0d", ready_cycle
       );
     $finish;
   end

@@ -329,6 +329,9 @@ task automatic test_fault_isolation(int variant);
   loss = 100.0 * (1.0 - real'(fault_hits) / real'(base_hits));
   loss_half = 100.0 * (1.0 - real'(fault_half) / real'(base_half));
   $display("FIGURE fault_isolation_%s %0.1f limit 10 window %0d cycles", name, loss, window);
+  if (loss > 10.0)
+    fail($sformatf("fault_isolation_%s: %0.1f%% of the other requesters' hits lost, above 10%%",
+                   name, loss));
   $display("fault_isolation_%s: hits per cycle %0.3f alone, %0.3f with the faulting requester",
            name, real'(base_hits) / window, real'(fault_hits) / window);
   $display(

@@ -49,6 +49,8 @@ task automatic test_throughput_all_hit();
 
   hit_window(64, window, 1000, rate, misses, latency);
   $display("FIGURE throughput_all_hit_64 %0.3f limit 0.95 window %0d cycles", rate, window);
+  if (rate < 0.95)
+    fail($sformatf("throughput %0.3f responses per cycle from 64 requesters, below 0.95", rate));
   $display("FIGURE loaded_latency_64 %0.2f window %0d cycles", latency, window);
   $display("FIGURE device_cache_misses_64 %0d window %0d cycles", misses, window);
 

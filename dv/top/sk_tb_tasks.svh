@@ -19,6 +19,15 @@ task automatic wait_cycles(int n);
   repeat (n) @(posedge clk);
 endtask
 
+// Call in the time step that drives rst_n high. Cycle 1 is the first in which
+// rst_n is high, and each cycle is sampled at the edge that ends it.
+task automatic req_ready_cycle(output longint first_high);
+  longint start;
+  start = cycle;
+  do @(posedge clk); while (!s_req_ready && cycle - start < 10);
+  first_high = cycle - start;
+endtask
+
 task automatic reg_write(bit [11:0] address, bit [31:0] data);
   apb.write(address, data);
 endtask

@@ -918,7 +918,7 @@ task automatic test_reset_mid_traffic();
   bit [31:0] value;
   bit [31:0] data;
   bit error;
-  longint released;
+  longint ready_cycle;
   start_block(16, 6, 15);
   reg_write(`SK_REG_CONTAIN_THRESH, 0);
   random_setup(-1, 4, 12, 8, 2, 2);
@@ -940,14 +940,18 @@ task automatic test_reset_mid_traffic();
 
     // an access whose setup phase is the first cycle after reset sees reset values
     rst_n <= 1'b1;
-    apb.transfer(0, `SK_REG_ID, 0, data, error);
-    if (error || data != `SK_ID_VALUE) fail($sformatf("ID after reset reads %h", data));
-    apb.transfer(0, `SK_REG_CTRL, 0, data, error);
-    if (data != 0) fail($sformatf("CTRL after reset reads %h", data));
-
-    released = cycle;
-    while (!s_req_ready && cycle - released < 1200) @(posedge clk);
-    if (!s_req_ready) fail("s_req_ready still low 1,200 cycles after reset");
+    fork
+      req_ready_cycle(ready_cycle);
+      begin
+        apb.transfer(0, `SK_REG_ID, 0, data, error);
+        if (error || data != `SK_ID_VALUE) fail($sformatf("ID after reset reads %h", data));
+        apb.transfer(0, `SK_REG_CTRL, 0, data, error);
+        if (data != 0) fail($sformatf("CTRL after reset reads %h", data));
+      end
+    join
+    if (ready_cycle != 2)
+      fail($sformatf("s_req_ready first high in cycle %0d after reset, expected cycle 2",
+                     ready_cycle));
     harness.rc.wait_responses();
     wait_cycles(8);
     setup_device_table(dt_size);
