@@ -121,27 +121,36 @@ module sk_ctx_sva (
 endmodule
 
 module sk_ctx_fetch_sva (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic [ `SK_CBUFS-1:0] busy_reg,
-    input logic [ `SK_CBUFS-1:0] kind_pasid_reg,
-    input logic [ `SK_CBUFS-1:0] issued_reg,
-    input logic [ `SK_CBUFS-1:0] done_reg,
-    input logic [ `SK_CBUFS-1:0] stale_reg,
-    input logic [ `SK_CBUFS-1:0] cm_match,
-    input logic [ `SK_CBUFS-1:0] pm_match,
-    input logic                  cm_alloc,
-    input logic                  pm_alloc,
-    input logic [ `SK_CBUFS-1:0] pm_free,
-    input logic [ `SK_CBUFS-1:0] fill_reg,
-    input logic [ `SK_CBUFS-1:0] pfill_reg,
-    input logic                  cd_valid,
-    input logic [`SK_CBUF_W-1:0] cd_buf,
-    input logic                  crel_valid,
-    input logic [`SK_CBUF_W-1:0] crel_buf,
-    input logic [  `SK_CBUF_W:0] free_count,
-    input logic [  `SK_CBUF_W:0] inflight
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic [     `SK_CBUFS-1:0] busy_reg,
+    input logic [     `SK_CBUFS-1:0] kind_pasid_reg,
+    input logic [     `SK_CBUFS-1:0] issued_reg,
+    input logic [     `SK_CBUFS-1:0] done_reg,
+    input logic [     `SK_CBUFS-1:0] stale_reg,
+    input logic [     `SK_CBUFS-1:0] cm_match,
+    input logic [     `SK_CBUFS-1:0] pm_match,
+    input logic                      cm_alloc,
+    input logic                      pm_alloc,
+    input logic [     `SK_CBUFS-1:0] pm_free,
+    input logic [     `SK_CBUFS-1:0] fill_reg,
+    input logic [     `SK_CBUFS-1:0] pfill_reg,
+    input logic                      cd_valid,
+    input logic [    `SK_CBUF_W-1:0] cd_buf,
+    input logic                      crel_valid,
+    input logic [    `SK_CBUF_W-1:0] crel_buf,
+    input logic [      `SK_CBUF_W:0] free_count,
+    input logic [      `SK_CBUF_W:0] inflight,
+    input logic [    `SK_CBUF_W-1:0] cm_alloc_buf,
+    input logic [     `SK_PPN_W-1:0] cfg_dt_base,
+    input logic [       `SK_RID_W:0] cfg_dt_size,
+    input logic                      m_ar_valid,
+    input logic [`SK_AXI_ADDR_W-1:0] m_ar_addr,
+    input logic [    `SK_CBUF_W-1:0] ar_buf_reg
 );
+
+  localparam int PAGE_SHIFT = 12;
+  localparam int DTE_SHIFT = 5;
 
   // buffers leave reset idle and clean
   a_reset_clean :
@@ -169,6 +178,27 @@ module sk_ctx_fetch_sva (
 
   a_fill_from_done :
   assert property (@(posedge clk) disable iff (!rst_n) (fill_reg & ~(busy_reg & done_reg)) == '0);
+
+  // device-entry reads stay in the table whose size was checked at allocation
+  logic [`SK_PPN_W-1:0] table_base_reg[`SK_CBUFS];
+  logic [`SK_RID_W:0] table_size_reg[`SK_CBUFS];
+  logic [`SK_AXI_ADDR_W-1:0] table_start;
+  logic [`SK_AXI_ADDR_W-1:0] table_end;
+
+  always_ff @(posedge clk) begin
+    if (cm_alloc) begin
+      table_base_reg[cm_alloc_buf] <= cfg_dt_base;
+      table_size_reg[cm_alloc_buf] <= cfg_dt_size;
+    end
+  end
+
+  assign table_start = {table_base_reg[ar_buf_reg], PAGE_SHIFT'(0)};
+  assign table_end   = table_start + (`SK_AXI_ADDR_W'(table_size_reg[ar_buf_reg]) << DTE_SHIFT);
+
+  a_dte_read_in_table :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_ar_valid && !kind_pasid_reg[ar_buf_reg] |->
+      (m_ar_addr >= table_start) && (m_ar_addr < table_end));
 
 endmodule
 
@@ -239,7 +269,13 @@ bind sk_ctx_fetch sk_ctx_fetch_sva u_fetch_sva (
     .crel_valid    (crel_valid),
     .crel_buf      (crel_buf),
     .free_count    (free_count),
-    .inflight      (inflight)
+    .inflight      (inflight),
+    .cm_alloc_buf  (cm_alloc_buf),
+    .cfg_dt_base   (cfg_dt_base),
+    .cfg_dt_size   (cfg_dt_size),
+    .m_ar_valid    (m_ar_valid),
+    .m_ar_addr     (m_ar_addr),
+    .ar_buf_reg    (ar_buf_reg)
 );
 
 bind sk_ctx_dev sk_ctx_dev_sva u_dev_sva (

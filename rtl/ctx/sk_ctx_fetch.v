@@ -120,6 +120,7 @@ module sk_ctx_fetch (
 
   // buffer contents
   reg     [     `SK_RID_W-1:0] rid_reg         [   0:BUFS-1];
+  reg     [     `SK_PPN_W-1:0] dt_base_reg     [   0:BUFS-1];
   reg     [   `SK_PASID_W-1:0] pasid_reg       [   0:BUFS-1];
   reg     [     `SK_DOM_W-1:0] domain_reg      [   0:BUFS-1];
   reg     [    `SK_MODE_W-1:0] mode_reg        [   0:BUFS-1];
@@ -388,7 +389,7 @@ module sk_ctx_fetch (
 
   wire [BUF_W-1:0] ar_pick = first_index(ar_want);
   wire ar_load = (!ar_valid_reg || m_ar_ready) && (|ar_want);
-  wire [`SK_AXI_ADDR_W-1:0] dte_addr = {cfg_dt_base, {PAGE_SHIFT{1'b0}}} +
+  wire [`SK_AXI_ADDR_W-1:0] dte_addr = {dt_base_reg[ar_pick], {PAGE_SHIFT{1'b0}}} +
       {{(`SK_AXI_ADDR_W - `SK_RID_W - DTE_SHIFT) {1'b0}}, rid_reg[ar_pick], {DTE_SHIFT{1'b0}}};
   wire [`SK_AXI_ADDR_W-1:0] pasid_addr = {pt_ptr_reg[ar_pick], {PAGE_SHIFT{1'b0}}} +
       {{(`SK_AXI_ADDR_W - `SK_PASID_W - PASID_ENTRY_SHIFT) {1'b0}}, pasid_reg[ar_pick],
@@ -569,6 +570,7 @@ module sk_ctx_fetch (
         bad_reg[b]         <= 1'b0;
         err_reg[b]         <= 1'b0;
         rid_reg[b]         <= cm_rid;
+        dt_base_reg[b]     <= cfg_dt_base;
         status_reg[b]      <= cm_range ? `SK_ST_INVALID_DTE : `SK_ST_OK;
         reason_reg[b]      <= cm_range ? `SK_IDE_RID_RANGE : {`SK_REASON_W{1'b0}};
       end else if (pm_alloc_vec[b]) begin

@@ -891,6 +891,7 @@ module tb_ctx;
   logic [51:0] last_ar_addr;
   logic [1:0] last_ar_len;
   int refused = 0;
+  int accepted = 0;
   int quiet_errors = 0;
 
   always @(posedge clk) begin
@@ -899,6 +900,7 @@ module tb_ctx;
       last_ar_len  = m_ar_len;
     end
     if (rst_n && cm_ack_valid && !cm_ack_accept) refused++;
+    if (rst_n && cm_ack_valid && cm_ack_accept) accepted++;
     if (!rst_n && (cm_ack_valid || cd_valid || cbuf_avail || pc_req_ready || pc_rsp_valid ||
                    inv_done || m_ar_valid)) begin
       quiet_errors++;
@@ -989,6 +991,59 @@ module tb_ctx;
     dev_case("rid range", int'(DT_SIZE), 1);
     dev_case("rid range top", 16'hFFFF, 1);
     if (ar_count != reads_before) fail("rid out of range read memory");
+  endtask
+
+  // a move of the device table while reads wait on the address channel. The first read
+  // holds the channel, so the second is issued only after the move and must still read
+  // the table whose size it was checked against.
+  task automatic test_table_move();
+    localparam logic [`SK_PPN_W-1:0] NEW_BASE = 40'h00_0002_0000;
+    logic [255:0] first = make_dte(1, 1, 16'h0015, 1, 1, 0, 0, 0, 40'h0, 40'h0);
+    logic [255:0] second = make_dte(1, 2, 16'h0014, 1, 0, 0, 3, 0, 40'h14000, 40'h0);
+    logic [255:0] outside = make_dte(1, 2, 16'h0EEE, 0, 1, 0, 3, 0, 40'hEE000, 40'h0);
+    logic [47:0] a = ({NEW_BASE, 12'h000} + 52'(16'h0014 * 32)) >> 4;
+    int seen = accepted;
+    int reads_before = ar_count;
+    write_dte(16'h0015, first);
+    write_dte(16'h0014, second);
+    mem[a] = outside[127:0];
+    mem[a+1] = outside[255:128];
+    cfg_dt_size = 17'd64;
+    ar_ready_pct = 0;
+    repeat (2) @(negedge clk);
+    fork
+      begin
+        lookup_t rec;
+        int f;
+        access (16'h0015, rec, f);
+        check_dev("table move first", rec, decode_dte(first));
+      end
+      begin
+        lookup_t rec;
+        int f;
+        repeat (2) @(posedge clk);
+        access (16'h0014, rec, f);
+        check_dev("table move second", rec, decode_dte(second));
+      end
+      begin
+        while (accepted < seen + 2) @(posedge clk);
+        @(negedge clk);
+        cfg_dt_base = NEW_BASE;
+        cfg_dt_size = 17'd16;
+        repeat (8) @(negedge clk);
+        ar_ready_pct = 100;
+      end
+    join
+    if (ar_count != reads_before + 2) fail("table move: reads lost or added");
+    if (last_ar_addr != dte_addr(16'h0014)) begin
+      fail($sformatf(
+           "read after the table move at %0h, expected %0h", last_ar_addr, dte_addr(16'h0014)));
+    end
+    cfg_dt_base  = DT_BASE;
+    cfg_dt_size  = DT_SIZE;
+    ar_ready_pct = 80;
+    invalidate(`SK_INV_DEVICE, 16'h0014, 16'h0, 1'b0);
+    invalidate(`SK_INV_DEVICE, 16'h0015, 16'h0, 1'b0);
   endtask
 
   task automatic test_buffers_full();
@@ -1524,6 +1579,7 @@ module tb_ctx;
     test_basic();
     test_merge();
     test_checks();
+    test_table_move();
     test_buffers_full();
     test_stale();
     test_inv_device();
