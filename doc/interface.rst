@@ -1693,9 +1693,12 @@ four cycles later, so a request or command within four cycles of a register
 write may see either value. A request in flight when
 ``CTRL.TE`` is cleared is either answered normally or aborted without an
 event, and one accepted at least four cycles after the write is aborted.
-Clearing TE does not clear any cache. A change
-of ``DT_BASE`` or ``DT_SIZE`` applies to device-entry reads that start after
-it and not to cached entries.
+Clearing TE does not clear any cache. A
+device-entry fetch takes ``DT_BASE`` and ``DT_SIZE`` together when it
+starts, and reads its entry at that base + 32 × RID however late its read
+reaches the memory port. A change of ``DT_BASE`` or ``DT_SIZE``
+therefore applies to device-entry fetches that start after it and not to
+fetches in flight or cached entries.
 
 Requests that meet
 ------------------
