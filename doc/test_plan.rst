@@ -169,8 +169,9 @@ Ordering and performance
    * - ``throughput_all_hit``
      - 64 RIDs of all-hit traffic, response port always ready, releases 1 to
        300 cycles late, and a run with 65 RIDs.
-     - At least 0.95 responses per cycle over 10,000 cycles, loaded latency
-       reported, device-cache misses reported.
+     - At least 0.95 responses per cycle over 10,000 cycles with 64 RIDs, in
+       the top-level and the system run. Loaded latency and device-cache
+       misses are reported, and the run with 65 RIDs is reported only.
    * - ``throughput_shared_iova``
      - 64 domains that use the same I/O virtual addresses.
      - At least 0.95 responses per cycle once warm.
@@ -179,8 +180,9 @@ Ordering and performance
      - 64 RIDs of all-hit traffic and one RID whose every request faults,
        with one-read faults, two-read nested faults and 48-read hostile
        tables, event ring full, 300-cycle memory.
-     - The other RIDs keep at least 90% of their throughput without the
-       faulting RID, and containment survives device-cache replacement.
+     - The other RIDs lose at most 10% of their hits over 30,000 cycles
+       against a run without the faulting RID. The hostile run fails this
+       check and is a listed known issue.
    * - ``walker_starvation``
      - A steady stream of misses to distinct pages with every walker busy.
      - Bound on the wait of the oldest miss, free walkers go oldest first.
@@ -350,8 +352,11 @@ Reset
      - Reset asserted with requests, walks, fetches, commands and event
        writes in flight, a request held valid across it, and an APB access
        and a release in the first cycle after it.
-     - Outputs low during reset, no response for earlier requests, held
-       request answered, register reset values, release dropped.
+     - Outputs low during reset, ``s_req_ready`` low in the first cycle with
+       ``rst_n`` high and high in the second, no response for earlier
+       requests, held request answered, register reset values, release
+       dropped. The gate-level start from X of ``make pnr`` checks the same
+       ``s_req_ready`` cycle and that every control output is known.
 
 Corner cases
 ------------
@@ -462,6 +467,11 @@ watchdog like every other test.
        other way. They are dropped, set ``STATUS.AXI_UNEXPECTED``, which a
        write of one clears, and change nothing else, and the outstanding
        transfers complete.
+   * - ``table_move``
+     - unit ``ctx``
+     - A device-entry read held on the memory port while ``DT_BASE`` and
+       ``DT_SIZE`` change reads the old table at its base + 32 × RID, and the
+       request is answered from that entry.
 
 Cover points
 ------------

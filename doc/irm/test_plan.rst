@@ -39,7 +39,11 @@ Unit benches
        use (no set above four), and the 8 x 8 and 16 x 16 layouts in blocks
        of 64 and 4,096 handles filled and looked up again with every second
        lookup a hit. While a slot is parked, a new miss parks even with an
-       engine free, so the parked slot takes the engine.
+       engine free, so the parked slot takes the engine. A stale engine whose
+       table base moved while its read was out reads again at the new base,
+       after a stale beat and between its fill and its replays, and a table
+       size cut below the handle of a read in flight ends it with no second
+       read and a HANDLE_RANGE fault for every waiting slot.
    * - ``post``
      - Posting against a memory with real descriptors, both atomics, 1 to
        300 cycles of latency, responses out of order between engines and in
@@ -138,6 +142,25 @@ interface, with the memory latency and address wait measured in that test.
        Entries are rewritten with postings in flight, and every entry of a
        descriptor is moved to a new one, with the old one freed after the
        completion wait.
+   * - ``table_move_stale_fetch``
+     - An MSI misses and its entry read is held while the table base moves
+       and an invalidate-all and a completion wait are issued, and the read
+       returns after the invalidation has taken effect. The entry is read
+       again from the new table, and every message of the handle, the one in
+       flight included, carries the new entry.
+   * - ``table_shrink_in_flight``
+     - As ``table_move_stale_fetch``, with ``TABLE_SIZE`` cut so that the held
+       handle lies beyond the new table. The old entry is never read again or
+       used, and later MSIs of the handle fault with HANDLE_RANGE.
+   * - ``table_move_random``
+     - Eight table moves of random size under remapped traffic, a quarter of
+       the entry reads held for up to 800 cycles, on seeds 1 to 3. Each old
+       table is scribbled after its completion wait, and no read of it and
+       no message from it may follow.
+   * - ``own_message_kind``
+     - Writes of kind 3 to ``MSG_VECTOR``, also with byte strobes and with a
+       read in the next transfer, keep the stored kind and write the vector,
+       and the own message carries the kept kind.
 
 System suite
 ------------
