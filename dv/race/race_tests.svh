@@ -2032,6 +2032,7 @@ task automatic run_test(string name);
     "walker_reserved_release": test_walker_reserved_release();
     "reset_during_command": test_reset_during_command();
     "walker_contention_random": test_walker_contention_random();
+    "fill_backlog_invalidate": test_fill_backlog_invalidate();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

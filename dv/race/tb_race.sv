@@ -17,6 +17,7 @@ module tb_race;
   `include "race_pipeline.svh"
   `include "race_rules.svh"
   `include "race_walkers.svh"
+  `include "race_fills.svh"
   `include "race_tests.svh"
 
   string test_name;

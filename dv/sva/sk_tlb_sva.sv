@@ -78,14 +78,15 @@ module sk_tlb_sva (
   ));
 
   // fill channel
+  // a fill not taken when the window opens comes from a stale walk and is
+  // withdrawn, so the hold is checked only while inv_valid is low
   a_fill_held_stable :
-  assert property (disable iff (!rst_n) live && fl_valid && !fl_ready |=> fl_valid && $stable(
-      fl_walker
-  ) && $stable(
-      fl_vpn
-  ) && $stable(
-      fl_ppn
-  ));
+  assert property (disable iff (!rst_n)
+    live && fl_valid && !fl_ready && !inv_valid
+    |=> fl_valid && $stable(fl_walker) && $stable(fl_vpn) && $stable(fl_ppn));
+  a_fill_withdrawn_in_window :
+  assert property (disable iff (!rst_n)
+    live && fl_valid && !fl_ready ##1 !fl_valid |-> $past(inv_valid));
   a_one_fill_held :
   assert property (disable iff (!rst_n) live && hold_valid |-> !fl_ready);
   a_fills_bounded :
@@ -117,6 +118,8 @@ module sk_tlb_sva (
   cover property (disable iff (!rst_n) p1_op == `SK_OP_SCAN);
   c_fill_dropped_while_held :
   cover property (disable iff (!rst_n) hold_valid && inv_valid ##1 fp_valid);
+  c_fill_withdrawn :
+  cover property (disable iff (!rst_n) fl_valid && !fl_ready && inv_valid ##1 !fl_valid);
   c_micro_hit :
   cover property (disable iff (!rst_n) t3_hit);
   c_iotlb_hit :
