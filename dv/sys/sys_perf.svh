@@ -93,6 +93,7 @@ task automatic shared_iova_run(int pages, string name);
   reads = table_reads;
   hit_window(64, window, 1000, rate, misses, latency);
   $display("FIGURE %s %0.3f limit 0.95 window %0d cycles", name, rate, window);
+  if (rate < 0.95) fail($sformatf("%s: %0.3f responses per cycle, below 0.95", name, rate));
   $display("FIGURE loaded_latency_%s %0.2f window %0d cycles", name, latency, window);
   $display("%s: %0d table reads and %0d device-entry reads over the window and its drain", name,
            table_reads - reads, misses);
