@@ -173,8 +173,10 @@ Ordering and performance
        the top-level and the system run. Loaded latency and device-cache
        misses are reported, and the run with 65 RIDs is reported only.
    * - ``throughput_shared_iova``
-     - 64 domains that use the same I/O virtual addresses.
-     - At least 0.95 responses per cycle once warm.
+     - 64 domains that use the same I/O virtual addresses, one page each and
+       eight pages each.
+     - At least 0.95 responses per cycle once warm, in the race and the
+       system run.
    * - ``fault_isolation_one_read``, ``fault_isolation_two_read``,
        ``fault_isolation_hostile``
      - 64 RIDs of all-hit traffic and one RID whose every request faults,
@@ -467,6 +469,14 @@ watchdog like every other test.
        other way. They are dropped, set ``STATUS.AXI_UNEXPECTED``, which a
        write of one clears, and change nothing else, and the outstanding
        transfers complete.
+   * - ``fill_backlog_invalidate``
+     - race
+     - Bursts of 120 misses from four RIDs of a stage-1, stage-2 or nested
+       domain with 2 to 12 cycles of memory latency, so that IOTLB fills back
+       up, each followed within 60 cycles by a table change, an invalidation
+       of one 4 KiB page, a wider range, the domain or a device entry, and a
+       completion wait, on three seeds. Every response against the model,
+       and a fill withdrawn when an invalidation window opens.
    * - ``table_move``
      - unit ``ctx``
      - A device-entry read held on the memory port while ``DT_BASE`` and
