@@ -399,6 +399,12 @@ task automatic test_full_log_completion_interrupt();
   check_at_most("cycles to CWAIT with the fault log full or held", worst, reference + 6);
 endtask
 
+// loss against the 10% limit
+task automatic check_loss(string name, real loss);
+  if (loss > 10.0) fail($sformatf("%s: %0.3f%% of the other devices' throughput lost, above 10%%",
+                                   name, loss));
+endtask
+
 // isolation figures
 task automatic test_isolation_fault_single();
   real idle;
@@ -416,6 +422,7 @@ task automatic test_isolation_fault_single();
     if (loss_percent(idle, rate) > worst) worst = loss_percent(idle, rate);
   end
   report("isolation_fault_single", worst, "percent");
+  check_loss("isolation_fault_single", worst);
 endtask
 
 task automatic test_isolation_fault_cycling();
@@ -437,6 +444,7 @@ task automatic test_isolation_fault_cycling();
   if (!(status[16] && status[15:0] == ATTACK_RID))
     fail($sformatf("cycling device not contained: CONTAIN_STATUS %h", status));
   report("isolation_fault_cycling", loss_percent(idle, rate), "percent");
+  check_loss("isolation_fault_cycling", loss_percent(idle, rate));
 endtask
 
 // M2: storm on one posted vector
@@ -469,6 +477,7 @@ task automatic test_posted_storm_isolation();
   run_turns(ATTACK_IDLE, PEERS, 12800, idle, "isolation, attacker idle");
   run_turns(ATTACK_POSTED, PEERS, 12800, rate, "isolation, posted storm");
   report("isolation_posted_storm", loss_percent(idle, rate), "percent");
+  check_loss("isolation_posted_storm", loss_percent(idle, rate));
 endtask
 
 // remapped hits, 64 devices
@@ -501,6 +510,8 @@ task automatic test_remap_throughput_64();
   for (int k = 0; k < 64; k++) rids.push_back(peer_rid(k));
   remap_burst(0, rids, rate, "remapped hits");
   report("remap_throughput_64", rate, "per_cycle");
+  if (rate < 0.95)
+    fail($sformatf("remapped throughput %0.4f per cycle from 64 devices, below 0.95", rate));
 endtask
 
 // remapped hits, round robin over the devices, each device walking its own handles
@@ -643,4 +654,7 @@ task automatic test_post_throughput_64();
     end
   check_equal("postings, none merged", postings, count);
   report("post_throughput_64", real'(postings) / real'(to - from + 1), "per_cycle");
+  if (real'(postings) / real'(to - from + 1) < 0.06)
+    fail($sformatf("posted throughput %0.4f per cycle from 64 descriptors, below 0.06",
+                   real'(postings) / real'(to - from + 1)));
 endtask
