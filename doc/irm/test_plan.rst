@@ -235,7 +235,8 @@ cycle offset of a window.
      - Reset with a contained device, then an MSI from it in the first cycle
        after reset is served (review M5).
    * - ``remap_throughput_64``, ``hit_latency``, ``post_throughput_64``
-     - The throughput and latency figures of record. ``hit_latency`` uses
+     - The throughput and latency figures of record, each failing past its
+       limit (0.95 per cycle, cycle 5, 0.06 per cycle). ``hit_latency`` uses
        handles 64 to 127, and a measured interrupt whose entry is read again
        fails as not a hit.
    * - ``remap_throughput_rid_handles``
@@ -247,8 +248,8 @@ cycle offset of a window.
        ``posted_storm_isolation``
      - Others' throughput lost to a faulting device (single bad handles,
        cycling uncached bad handles) and to a posted storm, with 64 devices
-       round robin against the same run with the attacker's turns idle
-       (figures, review M2 and M4).
+       round robin against the same run with the attacker's turns idle, each
+       failing above 10% (review M2 and M4).
    * - ``random``
      - Mixed traffic, commands, software actions and errors on seeds 1 to 6,
        with entries rewritten and descriptors moved while postings on them
