@@ -38,7 +38,9 @@ Targets missed
 Failing tests
 -------------
 
-None.
+- sys ``fault_isolation_hostile`` (seed 1) fails its check of at most 10%
+  with 17.8%, the miss listed above. It is marked known in
+  ``dv/sys/tests.txt``, so ``make test`` reports it without failing.
 
 Weaknesses
 ----------
@@ -110,6 +112,15 @@ Checks
   holds ``rst_n`` low for a single rising edge, because the disable
   condition already sees the release while the sampled state is still the
   random start. Every test holds its first reset for ten cycles.
+- The same holds for a reset in mid-traffic: a reset that holds ``rst_n`` low
+  for a single rising edge makes the hold checks ``a_req_hold`` of
+  ``dv/sva/sk_ctx_sva.sv`` and ``a_pc_hold`` of ``dv/sva/sk_ptw_sva.sv`` fire
+  on a request withdrawn by the reset. No test of the suites makes such a
+  reset.
+- ``make test`` runs the RAMs through their behavioural wrappers. The macro
+  configuration (``SK_ASAP7_MACROS``) runs only in the gate-level runs of
+  ``make pnr``, with the testbench's macro models in ``dv/gate``, because the
+  platform's own models are placeholders that do not hold data.
 - ``make test`` runs the RTL from a random two-state start, not from an
   unknown (X) start. A register left unreset whose X would spread is seen
   only in the gate-level reset run of ``make pnr``.

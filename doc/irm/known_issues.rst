@@ -78,6 +78,13 @@ Weaknesses
   hold buffers, because every input of a unit is given only 50 ps after the
   clock edge. The whole-block timing of the linked unit layouts leaves out
   the wires between units.
+- The random table-move test (``table_move_random``) lets an interrupt in
+  flight across a table move use either table until the completion wait
+  ends. That a read outstanding across the invalidation delivers the new
+  entry is checked only by the directed test ``table_move_stale_fetch`` and
+  the cache bench. A first read whose handle falls beyond a table size cut
+  between its lookup and its issue is checked only by the cache's bound
+  assertions, not by a directed test.
 - The drain proof (``make formal``) cuts the entry RAM's array and leaves
   every port free. It runs at 4 slots, 2 fetch engines, 2 posting engines
   and 6 buffer entries, by k-induction at depth 8.
