@@ -56,8 +56,12 @@ module sk_cmd_sva (
 
   // outputs in reset
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !(inv_valid || fn_valid || ev_valid || cw_irq ||
-      halt_irq || m_ar_valid || m_aw_valid));
+  assert property (@(posedge clk) !rst_n |-> !(fn_valid || ev_valid || cw_irq || halt_irq ||
+      m_ar_valid || m_aw_valid));
+  // the invalidation valid follows the state alone, which is clear from the
+  // second cycle of reset
+  a_reset_inv_clear :
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !inv_valid);
   // the top level gates the ats handshakes with rst_n, here they only follow
   // their registers, which are clear from the second cycle of reset
   a_reset_ats_clear :

@@ -33,8 +33,8 @@ module sk_ctx_sva (
   // outputs quiet in reset
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |->
-      !(cm_ack_valid || cd_valid || cbuf_avail || pc_req_ready || pc_rsp_valid || inv_done ||
-        m_ar_valid));
+      !(cm_ack_valid || cd_valid || cbuf_avail || pc_rsp_valid || inv_done || m_ar_valid));
+  // pc_req_ready may be high in reset, where no walker asks
 
   // miss acknowledge
   a_ack_follows_miss :

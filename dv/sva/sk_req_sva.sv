@@ -68,7 +68,11 @@ module sk_req_sva (
   // nothing is offered or accepted in reset
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> !fn_ready && !fn_done && !ev_valid && !cm_valid &&
-                   !wr_valid && !wr_rsv_release && !crel_valid && p1_op == `SK_OP_NONE);
+                   !wr_valid && !wr_rsv_release && p1_op == `SK_OP_NONE);
+  // buffer releases follow their registers, which are clear from the second
+  // cycle of reset
+  a_reset_crel_clear :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n ##1 !rst_n |-> !crel_valid);
   // the top level gates the port handshakes with rst_n, here they follow
   // their registers, which are clear from the second cycle of reset
   a_reset_ports_clear :

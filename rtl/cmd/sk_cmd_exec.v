@@ -279,7 +279,9 @@ module sk_cmd_exec (
   assign exec_active = !in_idle;
   assign cmd_pop = start;
 
-  assign inv_valid = (state_reg == S_INV) && rst_n;
+  // no reset gate: the state is clear from the second cycle of reset, and a
+  // gate would carry the reset port through three units
+  assign inv_valid = state_reg == S_INV;
   assign inv_type = op_device ? `SK_INV_DEVICE : op_pages ? `SK_INV_PAGES : `SK_INV_NONE;
   assign inv_rid = cmd_reg[`SK_CMD_RID_HI:`SK_CMD_RID_LO];
   assign inv_domain = cmd_reg[`SK_CMD_DOM_HI:`SK_CMD_DOM_LO];

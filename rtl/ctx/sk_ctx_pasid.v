@@ -150,8 +150,8 @@ module sk_ctx_pasid (
   wire sel_fill = !sel_inv && pf_valid && !inv_valid;
   assign sel_upd = !sel_inv && !sel_fill && upd_valid && !inv_valid;
 
-  assign pc_req_ready = rst_n && !sel_inv && !(pf_valid && !inv_valid) && !upd_valid &&
-      pc_room && !dl_pending;
+  assign pc_req_ready = !sel_inv && !(pf_valid && !inv_valid) && !upd_valid && pc_room &&
+      !dl_pending;
 
   wire sel_req = pc_req_valid && pc_req_ready;
 

@@ -64,7 +64,7 @@ module sk_req_cbuf (
     end
   end
 
-  assign crel_valid = (|free_now) && rst_n;
+  assign crel_valid = |free_now;
   assign crel_buf   = release_buf;
 
 endmodule

@@ -901,8 +901,9 @@ module tb_ctx;
     end
     if (rst_n && cm_ack_valid && !cm_ack_accept) refused++;
     if (rst_n && cm_ack_valid && cm_ack_accept) accepted++;
-    if (!rst_n && (cm_ack_valid || cd_valid || cbuf_avail || pc_req_ready || pc_rsp_valid ||
-                   inv_done || m_ar_valid)) begin
+    // pc_req_ready may be high in reset, where no walker asks
+    if (!rst_n && (cm_ack_valid || cd_valid || cbuf_avail || pc_rsp_valid || inv_done ||
+                   m_ar_valid)) begin
       quiet_errors++;
     end
   end
