@@ -18,16 +18,14 @@ Targets missed
   walkers per requester were both aimed at this target, and no further
   attempt is made in this release.
 
-- The full-size synthesis (``make synth``) shows -77.2 ps of setup slack on
-  107 endpoints before repair, with ideal clocks and wires by fan-out alone:
+- The full-size synthesis (``make synth``) shows -134.5 ps of setup slack on
+  58 endpoints before repair, with ideal clocks and wires by fan-out alone,
   from the walker start register to ``first_reg`` of ``sk_req_walker``
-  (depth 37) and from the walker state to the containment
-  match registers of ``sk_ptw_contain`` (depth 30). The synthesizer's layout
-  estimate of the same run meets 2.5 ns with 94.4 ps to spare, and the
-  routed layouts of ``sk_req`` and ``sk_ptw`` meet it with 4.0 ps and
-  23.7 ps (``make pnr``). The same synthesis gives figures tens of
-  picoseconds apart from run to run, and a run before the last ITag
-  allocation change showed the worst path in ``sk_cmd_ats`` instead.
+  (depth 35). The synthesizer's layout estimate of the same run meets 2.5 ns
+  with 38 ps to spare, the routed layout of ``sk_req`` meets it with 20.7 ps
+  and the block timed whole from its unit layouts with 16.6 ps
+  (``make pnr``). The same synthesis gives figures tens of picoseconds apart
+  from run to run.
 
 - ``.ci/run`` (``make ci``) took 61 minutes from a clean checkout on eight
   cores, past the hour aimed at, with both built blocks. The coverage run's
@@ -117,6 +115,13 @@ Checks
   ``dv/sva/sk_ctx_sva.sv`` and ``a_pc_hold`` of ``dv/sva/sk_ptw_sva.sv`` fire
   on a request withdrawn by the reset. No test of the suites makes such a
   reset.
+- The block is timed whole (``make pnr``) from the unit layouts linked under
+  its top, without the wires between units and without a clock tree above
+  the units, whose own trees reach their registers 40 to 305 ps after the
+  clock port. Each unit is laid out with 50 ps of minimum input delay on
+  every port, so its inputs carry hold buffers that a path from another
+  unit would not need, and these buffers count against setup when the block
+  is timed whole.
 - ``make test`` runs the RAMs through their behavioural wrappers. The macro
   configuration (``SK_ASAP7_MACROS``) runs only in the gate-level runs of
   ``make pnr``, with the testbench's macro models in ``dv/gate``, because the

@@ -1,6 +1,58 @@
 Release notes
 =============
 
+Release 1.2
+-----------
+
+Release 1.2 mends faults of the IOMMU and the interrupt remapper of release
+1.1 and adds no feature. Both blocks keep their ports and registers.
+
+IOMMU changes:
+
+- A device-entry fetch takes ``DT_BASE`` and ``DT_SIZE`` together when it
+  starts. The address used to be formed from ``DT_BASE`` when the read was
+  issued, so a table moved while the read waited on the memory port was read
+  beyond its new size.
+- The invalidation valid of the command unit, the buffer release of the
+  request unit and the PASID-context ready of the context unit no longer
+  take ``rst_n`` through a gate. That gate carried the reset port through
+  three units, and the block timed whole missed the clock by 688.7 ps.
+- The fill-channel checker allows a fill to be withdrawn in an invalidation
+  window, as the design does, and the race suite has a test of fill
+  backlogs under invalidations.
+- The layout run times the IOMMU whole from its unit layouts at both
+  corners.
+
+Remapper changes:
+
+- A fetch engine forms every entry read, the first and each read again of a
+  stale fetch, from the ``TABLE_BASE`` and ``TABLE_SIZE`` of its issue
+  cycle. A stale fetch used to read again from the table it started with,
+  so an entry of a moved and invalidated table could still be delivered
+  after the completion wait. A handle beyond the current table reads nothing
+  and faults with HANDLE_RANGE.
+- A write of kind 3 to ``MSG_VECTOR`` keeps the stored kind, so the own
+  message never carries kind 3.
+
+Checks that only printed their figures now fail past them: fault isolation
+at 10% and all-hit throughput with late releases at 0.95 in the IOMMU's
+system runs, the throughput and isolation runs of the remapper's system
+suite, and ``s_req_ready`` in the second cycle after reset at the top
+level, in the system suite and in the gate-level start from X. The
+specifications state several outcomes that they had left open.
+
+The release passed:
+
+- ``make pnr`` for both blocks. Every unit routed with no router DRC
+  violation and no negative setup or hold slack at either corner at
+  400 MHz, every routed netlist proved equal to its RTL, each block timed
+  whole from its unit layouts with no negative slack (IOMMU +16.6 ps setup
+  at WC and +2.2 ps hold at BC, remapper +118.1 ps and +15.3 ps), and both
+  blocks' netlists passing their top-level test and a reset from an unknown
+  start.
+
+``make model`` was not run again, because no protocol model changed.
+
 Release 1.1
 -----------
 

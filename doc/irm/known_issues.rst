@@ -62,9 +62,10 @@ Weaknesses
   table. No layout of aligned blocks checked by the cache bench puts more
   than four handles in one set, but other handle patterns can, and then
   their lookups miss. The specification allows any caching, so this costs
-  throughput and never correctness. The fold is the block's critical path
-  in ``make synth`` (+78.5 ps with wires by fan-out, +16 ps by the layout
-  estimate).
+  throughput and never correctness.
+- ``make synth`` meets 2.5 ns with 5.9 ps to spare with wires by fan-out, on
+  the miss join of ``u_cache``, and with 13 ps by the layout estimate. The
+  routed ``sk_irm_cache`` meets it with 33.9 ps (``make pnr BLOCK=irm``).
 - The completion bound of the interface is derived from the design and
   checked in every test, but not proved. It is loose, because its term *K*
   grows with the interrupt's own lifetime. The scoreboard checks it only for
@@ -74,7 +75,7 @@ Weaknesses
   Among identical faults the oldest interrupt is credited, so measured waits
   are upper estimates.
 - ``sk_irm_post`` and ``sk_irm_cache`` synthesize under 40,000 cells but
-  grow to 48,012 and 59,047 in layout (``make pnr BLOCK=irm``), mostly from
+  grow to 48,012 and 56,470 in layout (``make pnr BLOCK=irm``), mostly from
   hold buffers, because every input of a unit is given only 50 ps after the
   clock edge. The whole-block timing of the linked unit layouts leaves out
   the wires between units.
