@@ -89,6 +89,7 @@ module sk_csr_regs (
   reg [          CTRL_W-1:0] ctrl_reg;
   reg [       `SK_IRQ_W-1:0] irq_en_reg;
   reg [       `SK_PPN_W-1:0] dt_base_reg;
+  reg [       BASE_LO_W-1:0] dt_lo_write_reg;
   reg [       DT_SIZE_W-1:0] dt_size_reg;
   reg [       `SK_PPN_W-1:0] cmd_base_reg;
   reg [  `SK_RING_LOG_W-1:0] cmd_log_reg;
@@ -123,7 +124,7 @@ module sk_csr_regs (
       end
       `SK_REG_IRQ_STATUS: read_data[`SK_IRQ_W-1:0] = st_irq_status;
       `SK_REG_IRQ_ENABLE: read_data[`SK_IRQ_W-1:0] = irq_en_reg;
-      `SK_REG_DT_BASE_LO: read_data[DATA_W-1:PAGE_SHIFT] = dt_base_reg[BASE_LO_W-1:0];
+      `SK_REG_DT_BASE_LO: read_data[DATA_W-1:PAGE_SHIFT] = dt_lo_write_reg;
       `SK_REG_DT_BASE_HI: read_data[BASE_HI_W-1:0] = dt_base_reg[`SK_PPN_W-1:BASE_LO_W];
       `SK_REG_DT_SIZE: read_data[DT_SIZE_W-1:0] = dt_size_reg;
       `SK_REG_CMD_BASE_LO: read_data[DATA_W-1:PAGE_SHIFT] = cmd_base_reg[BASE_LO_W-1:0];
@@ -210,6 +211,7 @@ module sk_csr_regs (
       ctrl_reg           <= {CTRL_W{1'b0}};
       irq_en_reg         <= {`SK_IRQ_W{1'b0}};
       dt_base_reg        <= {`SK_PPN_W{1'b0}};
+      dt_lo_write_reg    <= {BASE_LO_W{1'b0}};
       dt_size_reg        <= {DT_SIZE_W{1'b0}};
       cmd_base_reg       <= {`SK_PPN_W{1'b0}};
       cmd_log_reg        <= `SK_RING_LOG_MIN;
@@ -225,8 +227,10 @@ module sk_csr_regs (
       case (addr_reg)
         `SK_REG_CTRL: ctrl_reg <= write_data[CTRL_W-1:0];
         `SK_REG_IRQ_ENABLE: irq_en_reg <= write_data[`SK_IRQ_W-1:0];
-        `SK_REG_DT_BASE_LO: dt_base_reg[BASE_LO_W-1:0] <= write_data[DATA_W-1:PAGE_SHIFT];
-        `SK_REG_DT_BASE_HI: dt_base_reg[`SK_PPN_W-1:BASE_LO_W] <= write_data[BASE_HI_W-1:0];
+        // the low half waits for the high half, so no fetch sees a base
+        // made of two writes
+        `SK_REG_DT_BASE_LO: dt_lo_write_reg <= write_data[DATA_W-1:PAGE_SHIFT];
+        `SK_REG_DT_BASE_HI: dt_base_reg <= {write_data[BASE_HI_W-1:0], dt_lo_write_reg};
         `SK_REG_DT_SIZE: dt_size_reg <= dt_size_write;
         `SK_REG_CMD_BASE_LO: begin
           if (cmd_idle) begin

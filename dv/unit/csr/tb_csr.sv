@@ -265,6 +265,7 @@ module tb_csr;
   logic [ 3:0] m_ctrl;
   logic [ 3:0] m_irq_en;
   logic [39:0] m_dt_base;
+  logic [19:0] m_dt_lo_written;
   logic [16:0] m_dt_size;
   logic [39:0] m_cmd_base;
   logic [ 4:0] m_cmd_log;
@@ -318,6 +319,7 @@ module tb_csr;
     m_ctrl = '0;
     m_irq_en = '0;
     m_dt_base = '0;
+    m_dt_lo_written = '0;
     m_dt_size = '0;
     m_cmd_base = '0;
     m_cmd_log = RingLogReset;
@@ -347,7 +349,7 @@ module tb_csr;
       `SK_REG_STATUS: d[4:0] = {m_unexp, st_cmd_busy, st_evt_error, st_evt_overflow, st_cmd_halted};
       `SK_REG_IRQ_STATUS: d[3:0] = st_irq_status;
       `SK_REG_IRQ_ENABLE: d[3:0] = m_irq_en;
-      `SK_REG_DT_BASE_LO: d[31:12] = m_dt_base[19:0];
+      `SK_REG_DT_BASE_LO: d[31:12] = m_dt_lo_written;
       `SK_REG_DT_BASE_HI: d[19:0] = m_dt_base[39:20];
       `SK_REG_DT_SIZE: d[16:0] = m_dt_size;
       `SK_REG_CMD_BASE_LO: d[31:12] = m_cmd_base[19:0];
@@ -404,8 +406,9 @@ module tb_csr;
         end
       end
       `SK_REG_IRQ_ENABLE: m_irq_en = v[3:0];
-      `SK_REG_DT_BASE_LO: m_dt_base[19:0] = v[31:12];
-      `SK_REG_DT_BASE_HI: m_dt_base[39:20] = v[19:0];
+      // the low half takes effect with the next high half
+      `SK_REG_DT_BASE_LO: m_dt_lo_written = v[31:12];
+      `SK_REG_DT_BASE_HI: m_dt_base = {v[19:0], m_dt_lo_written};
       `SK_REG_DT_SIZE: m_dt_size = (v[16:0] > 17'h10000) ? 17'h10000 : v[16:0];
       `SK_REG_CMD_BASE_LO: if (!m_ctrl[1]) m_cmd_base[19:0] = v[31:12];
       `SK_REG_CMD_BASE_HI: if (!m_ctrl[1]) m_cmd_base[39:20] = v[19:0];
