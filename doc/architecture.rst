@@ -716,7 +716,9 @@ Context fetch channels
        ``cm_ack_done``
      - ``sk_ctx`` to ``sk_req``
      - Pulse one cycle after ``cm_valid``. With ``cm_ack_accept`` the slot
-       waits on buffer ``cm_ack_buf``, merged with any fetch of the same RID.
+       waits on buffer ``cm_ack_buf``, merged with any device-entry fetch of
+       the same RID that is not stale and has not completed with an error.
+       PASID-entry fetches take no such merge.
        With ``cm_ack_done`` as well, that fetch has already completed and the
        slot may replay at once. Without ``cm_ack_accept`` no buffer was free,
        and the slot waits until ``cbuf_avail`` and then replays as a plain

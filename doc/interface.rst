@@ -1607,11 +1607,14 @@ Register fields
    * - ``DT_BASE_LO``
      - 31:12
      - base
-     - Device-table address bits 31:12.
+     - Device-table address bits 31:12. A write is held and takes effect
+       with the next write of ``DT_BASE_HI``, and a read returns the value
+       written.
    * - ``DT_BASE_HI``
      - 19:0
      - base
-     - Device-table address bits 51:32.
+     - Device-table address bits 51:32. A write also applies the held
+       ``DT_BASE_LO``.
    * - ``DT_SIZE``
      - 16:0
      - size
@@ -1817,7 +1820,11 @@ and depth, and the same PASID table pointer and size, because TLB entries,
 walk joins and the walk cache are tagged by domain and not by RID. The base
 and size of a ring must only change while the ring is disabled. A change of
 ``DT_BASE`` or ``DT_SIZE`` must be followed by invalidate device entry for
-every RID whose entry may be cached, whether or not ``CTRL.TE`` is 0.
+every RID whose entry may be cached, whether or not ``CTRL.TE`` is 0. A move
+of the table writes ``DT_BASE_LO`` and then ``DT_BASE_HI``. When it also
+changes ``DT_SIZE``, software writes ``DT_SIZE`` with the smaller of the old
+and new sizes before the base and with the new size after it, so that no
+fetch reads beyond the table whose base it takes.
 ``ATS_TIMEOUT`` should change only while no ATS invalidation is outstanding.
 Software must not change a command between ``CMD_HEAD`` and ``CMD_TAIL``.
 

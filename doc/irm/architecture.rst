@@ -169,7 +169,10 @@ read that is issued after a change of ``TABLE_BASE`` uses the new base. An
 engine requests the read only while its handle is inside the current
 ``TABLE_SIZE``. An engine whose handle is beyond it issues no read, skips the
 fill, and each of its replays faults with HANDLE_RANGE, as does a miss that
-joins it afterwards. The interrupts that end this way are not counted for
+joins it afterwards. That decision is taken in the read state, which an
+engine enters only with none of its operations between the request register
+and cycle 1, and it clears the stale bit as a granted read does, so the
+replays end the engine. The interrupts that end this way are not counted for
 containment.
 
 Free engines are kept for parked slots. ``sk_irm_msi`` drives ``alloc_ok``

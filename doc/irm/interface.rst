@@ -764,12 +764,14 @@ Registers
      - TABLE_BASE_LO
      - RW
      - 0
-     - bits 31:12 of the table address
+     - bits 31:12 of the table address, held until the next write of
+       TABLE_BASE_HI and applied with it (a read returns the value written)
    * - 0x024
      - TABLE_BASE_HI
      - RW
      - 0
-     - bits 19:0 hold address bits 51:32
+     - bits 19:0 hold address bits 51:32, and a write also applies the held
+       TABLE_BASE_LO
    * - 0x028
      - TABLE_SIZE
      - RW
@@ -853,14 +855,17 @@ Index fields of ring registers are taken modulo the ring size. A read of
 of 0x7FFF to a ring of 256 entries), and a write of ``CMD_HEAD`` or
 ``LOG_TAIL``, which the block moves, keeps only the bits below the ring
 size (0xFF in that case). Bits of the base registers below the 4 KiB alignment, and bits
-outside the listed fields, read as 0 and ignore writes. The block reads
-``TABLE_BASE`` and ``TABLE_SIZE`` at each fetch, so a change takes effect for
-the fetches that start after it, and software must invalidate every entry
-after changing them. A fetch that reads its entry again because an
-invalidation made it stale takes ``TABLE_BASE`` and ``TABLE_SIZE`` anew for
-that read, as a fetch that starts then would. A read whose handle is beyond
+outside the listed fields, read as 0 and ignore writes. Each entry read,
+the first of a fetch and each read again of a fetch that an invalidation
+made stale, takes ``TABLE_BASE`` and ``TABLE_SIZE`` when it is issued, so a
+change takes effect for every entry read issued after it, and software must
+invalidate every entry after changing them. A read whose handle is beyond
 the table at that time is not made, and every interrupt waiting on it, or
-joining it before it ends, faults with HANDLE_RANGE.
+joining it before it ends, faults with HANDLE_RANGE. A move of the table
+writes TABLE_BASE_LO and then TABLE_BASE_HI. When it also changes
+TABLE_SIZE, software writes TABLE_SIZE with the smaller of the old and new
+sizes before the base and with the new size after it, so that no read
+falls beyond the table whose base it takes.
 
 Reset
 -----
