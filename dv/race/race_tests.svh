@@ -1554,6 +1554,111 @@ task automatic test_invalidate_device_entry();
   finish_test();
 endtask
 
+// The low half of DT_BASE is held until DT_BASE_HI is written, so the
+// device-entry reads in between stay in the old table. The entries at the old
+// high half and the new low half map to other pages, which a mixed base would
+// show in the responses.
+localparam bit [51:0] HALVES_DT = 52'h1_0020_0000;
+localparam bit [51:0] MIXED_DT = {DT_BASE[51:32], HALVES_DT[31:0]};
+localparam bit [63:0] HALVES_VA = 64'h6_0000_3000;
+
+task automatic expect_dte_reads(bit [51:0] base, bit [15:0] rids[$], longint since, string what);
+  int reads[bit [15:0]];
+  for (int i = mem_log.size() - 1; i >= 0 && mem_log[i].cycle >= since; i--) begin
+    bit found;
+    if (mem_log[i].write || mem_log[i].id < `SK_AXI_ID_CTX_BASE ||
+        mem_log[i].id >= `SK_AXI_ID_CMD_RD)
+      continue;
+    found = 1'b0;
+    foreach (rids[r])
+      if (mem_log[i].addr == base + {rids[r], 5'b0}) begin
+        reads[rids[r]]++;
+        found = 1'b1;
+      end
+    if (!found)
+      fail($sformatf("%s: device-entry read at %h in cycle %0d, expected the table at %h", what,
+                     mem_log[i].addr, mem_log[i].cycle, base));
+  end
+  foreach (rids[r])
+    if (!reads.exists(rids[r]))
+      fail($sformatf("%s: no read of the entry of RID %h at %h", what, rids[r],
+                     base + {rids[r], 5'b0}));
+endtask
+
+task automatic expect_pages(bit [51:0] pages[bit [15:0]], int first, string what);
+  for (int i = first; i < records.size(); i++)
+    if (!records[i].answered || records[i].status ||
+        records[i].addr[51:12] != pages[records[i].rid][51:12])
+      fail($sformatf("%s: request %0d of RID %h answered status %0d addr %h, expected page %h",
+                     what, i, records[i].rid, records[i].status, records[i].addr,
+                     pages[records[i].rid]));
+endtask
+
+task automatic dte_halves_pass(bit [15:0] rids[$]);
+  foreach (rids[r]) begin
+    read_page(rids[r], 0, 0, HALVES_VA);
+    send(rids[r], 0, 0, HALVES_VA + 64'h40, 8, 1, `SK_KIND_UNTRANSLATED);
+  end
+  wait_idle();
+endtask
+
+task automatic test_dt_base_halves();
+  bit [15:0] rids[$];
+  bit [51:0] old_pages[bit [15:0]];
+  bit [51:0] new_pages[bit [15:0]];
+  bit [127:0] commands[$];
+  longint held;
+  longint moved;
+  int first;
+  start_block(64);
+  harness.rc.check_enable = 0;
+  for (int r = 3; r < 7; r++) rids.push_back(16'(r));
+
+  // old, new and mixed tables, each with roots of its own
+  foreach (rids[r]) begin
+    bit [51:0] roots[3];
+    bit [15:0] rid;
+    rid = rids[r];
+    foreach (roots[k]) roots[k] = alloc_frame();
+    old_pages[rid] = random_pa();
+    new_pages[rid] = random_pa();
+    map4k(roots[0], 3, HALVES_VA, old_pages[rid]);
+    map4k(roots[1], 3, HALVES_VA, new_pages[rid]);
+    map4k(roots[2], 3, HALVES_VA, random_pa());
+    dt_base = MIXED_DT;
+    write_dte(rid, stage2_dte(16'h300 + rid, roots[2], 3));
+    dt_base = HALVES_DT;
+    write_dte(rid, stage2_dte(16'h200 + rid, roots[1], 3));
+    dt_base = DT_BASE;
+    write_dte(rid, stage2_dte(16'h100 + rid, roots[0], 3));
+  end
+  dte_halves_pass(rids);
+
+  // low half only
+  held = cycle;
+  reg_write(`SK_REG_DT_BASE_LO, HALVES_DT[31:0]);
+  reg_expect(`SK_REG_DT_BASE_LO, 32'hFFFF_F000, HALVES_DT[31:0], "DT_BASE_LO held");
+  foreach (rids[r]) commands.push_back(cmd_inv_device(rids[r]));
+  cmd_then_wait(commands);
+  wait_completions();
+  first = next_serial();
+  dte_halves_pass(rids);
+  expect_dte_reads(DT_BASE, rids, held, "low half held");
+  expect_pages(old_pages, first, "low half held");
+
+  // high half completes the move
+  moved = cycle;
+  reg_write(`SK_REG_DT_BASE_HI, 32'(HALVES_DT[51:32]));
+  dt_base = HALVES_DT;
+  cmd_then_wait(commands);
+  wait_completions();
+  first = next_serial();
+  dte_halves_pass(rids);
+  expect_dte_reads(HALVES_DT, rids, moved, "both halves written");
+  expect_pages(new_pages, first, "both halves written");
+  finish_test();
+endtask
+
 // releases around the start of a completion wait's fence
 
 task automatic test_fence_release_race();
@@ -2015,6 +2120,7 @@ task automatic run_test(string name);
     "invalidate_random_race": test_invalidate_random_race();
     "invalidate_pages_scope": test_invalidate_pages_scope();
     "invalidate_device_entry": test_invalidate_device_entry();
+    "dt_base_halves": test_dt_base_halves();
     "fence_release_race": test_fence_release_race();
     "invalidate_during_nested_walk": test_invalidate_during_nested_walk();
     "invalidate_during_fetch": test_invalidate_during_fetch();

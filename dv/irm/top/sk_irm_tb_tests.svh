@@ -1307,6 +1307,77 @@ task automatic test_table_move_random();
   $display("table moves: %0d entry reads answered after their table retired", late_reads);
 endtask
 
+// The low half of TABLE_BASE is held until TABLE_BASE_HI is written, so the
+// reads in between stay in the old table. The line at the old high half and
+// the new low half holds a third table that a mixed base would show.
+localparam bit [51:0] HALVES_TABLE = 52'h0_0031_0010_0000;
+localparam bit [51:0] MIXED_TABLE = {OLD_TABLE[51:32], HALVES_TABLE[31:0]};
+localparam bit [15:0] HALVES_RID = 16'h0142;
+localparam int HALVES_HANDLES = 16;
+
+task automatic expect_fetches(bit [51:0] base, longint since, string what);
+  int reads;
+  reads = 0;
+  foreach (fetch_log[i]) begin
+    if (fetch_log[i].cycle < since) continue;
+    if (fetch_log[i].addr < base || fetch_log[i].addr >= base + 16 * HALVES_HANDLES)
+      fail($sformatf("%s: entry read at %h in cycle %0d, expected the table at %h", what,
+                     fetch_log[i].addr, fetch_log[i].cycle, base));
+    else reads++;
+  end
+  if (reads < HALVES_HANDLES)
+    fail($sformatf("%s: %0d entry reads from the table at %h, expected at least %0d", what, reads,
+                   base, HALVES_HANDLES));
+endtask
+
+task automatic expect_messages(bit [31:0] dest, longint since, string what);
+  foreach (int_log[i])
+    if (int_log[i].cycle > since && int_log[i].dest[31:8] != dest[31:8])
+      fail($sformatf("%s: message dest %h vector %h in cycle %0d, expected dest %h", what,
+                     int_log[i].dest, int_log[i].vector, int_log[i].cycle, dest));
+  expect_equal({what, ": messages"}, messages_since(since, 32'hFFFF_FF00, dest), HALVES_HANDLES);
+endtask
+
+task automatic test_table_base_halves();
+  bit [127:0] values[int];
+  longint held;
+  longint moved;
+  start();
+  set_table(7, OLD_TABLE);
+  for (int h = 0; h < HALVES_HANDLES; h++) begin
+    set_entry(h, remap_entry(1'b1, 0, HALVES_RID, 8'h40 + 8'(h), 2'd0, 32'h0011_1100 | 32'(h)));
+    values[h] = remap_entry(1'b1, 0, HALVES_RID, 8'h40 + 8'(h), 2'd1, 32'h0022_2200 | 32'(h));
+    write_line(HALVES_TABLE + 52'(16 * h), values[h]);
+    write_line(MIXED_TABLE + 52'(16 * h),
+               remap_entry(1'b1, 0, HALVES_RID, 8'h40 + 8'(h), 2'd2, 32'hBAD0_0000 | 32'(h)));
+  end
+  for (int h = 0; h < HALVES_HANDLES; h++) send_handle(HALVES_RID, h);
+  reconcile("old table");
+
+  // low half only
+  held = cycle;
+  reg_write(REG_TABLE_BASE_LO, HALVES_TABLE[31:0]);
+  reg_expect(REG_TABLE_BASE_LO, 32'hFFFF_FFFF, HALVES_TABLE[31:0], "TABLE_BASE_LO held");
+  reg_expect(REG_TABLE_BASE_HI, 32'hFFFF_FFFF, 32'(OLD_TABLE[51:32]), "TABLE_BASE_HI unchanged");
+  invalidate(cmd_invalidate_all());
+  for (int h = 0; h < HALVES_HANDLES; h++) send_handle(HALVES_RID, h);
+  reconcile("low half held");
+  expect_fetches(OLD_TABLE, held, "low half held");
+  expect_messages(32'h0011_1100, held, "low half held");
+
+  // high half completes the move
+  table_moved(HALVES_TABLE, 7);
+  foreach (values[h]) set_entry(h, values[h]);
+  moved = cycle;
+  reg_write(REG_TABLE_BASE_HI, 32'(HALVES_TABLE[51:32]));
+  invalidate(cmd_invalidate_all());
+  retire_tables();
+  for (int h = 0; h < HALVES_HANDLES; h++) send_handle(HALVES_RID, h);
+  reconcile("both halves written");
+  expect_fetches(HALVES_TABLE, moved, "both halves written");
+  expect_messages(32'h0022_2200, moved, "both halves written");
+endtask
+
 // MSG_VECTOR refuses kind 3 and keeps the kind it had
 task automatic msg_vector_expect(bit [31:0] data, bit [3:0] strobe, string what);
   set_msg_vector(data, strobe);
@@ -1518,6 +1589,12 @@ initial begin
   test_over = 1'b1;
 end
 
+initial begin
+  wait (chosen == 26);
+  test_table_base_halves();
+  test_over = 1'b1;
+end
+
 task automatic run_test(string name);
   case (name)
     "smoke": chosen = 0;
@@ -1546,6 +1623,7 @@ task automatic run_test(string name);
     "table_shrink_in_flight": chosen = 23;
     "table_move_random": chosen = 24;
     "own_message_kind": chosen = 25;
+    "table_base_halves": chosen = 26;
     default: $fatal(1, "unknown test %s", name);
   endcase
   wait (test_over);
