@@ -13,7 +13,13 @@ it, and the four-walker limit per requester, rows B1 and B2. A third review
 took the walker reservation as rebuilt for B1 and B2, the walk-cache clear
 by domain, the ATS trackers freed at timeout and the guard against
 unexpected memory responses, rows C1 to C10. It found nothing in the
-walk-cache clear.
+walk-cache clear. Rows D1 and D2 were found in the released design, and a
+fourth review took the device-entry fetch and the internal handshakes as
+changed for them. It found D3, showed that the channel table's merge rule
+read as if a device-entry miss could join a PASID-entry fetch or a fetch
+that had ended with an error, which the design already excluded and the
+table now states, and found nothing in the handshakes or in the
+withdrawal of fills.
 
 .. list-table::
    :header-rows: 1
@@ -278,3 +284,34 @@ walk-cache clear.
      - low
      - A lowered timeout cuts the running tick short.
      - unit ``cmd``
+   * - later D1
+     - A miss of RID 20 takes a fetch buffer while ``DT_SIZE`` is 64, and its
+       read waits on the memory port. Software moves the table to a new
+       ``DT_BASE`` with ``DT_SIZE`` 16. The read is issued at the new base +
+       640, beyond the new table, and the request is answered from that
+       memory.
+     - high
+     - A fetch buffer takes ``DT_BASE`` with the size check when it is
+       allocated and reads at that base.
+     - unit ``ctx`` (``table_move``), assertion ``a_dte_read_in_table``
+   * - later D2
+     - Timed whole from its unit layouts, the block misses 2.5 ns by
+       688.7 ps from ``rst_n``, which the command unit's invalidation valid
+       carried through the request unit into the walkers. The release valid
+       of the request unit and the PASID-context ready were two more such
+       paths.
+     - high
+     - The three internal handshakes no longer pass through a gate with
+       ``rst_n``. Their valids follow registers clear from the second cycle
+       of reset, and the ready may be high in reset, where no walker asks.
+     - ``make pnr``, the block timed whole
+   * - later D3
+     - The device table moves across a 4 GiB boundary. Between the writes of
+       ``DT_BASE_LO`` and ``DT_BASE_HI`` a device-entry fetch takes a base
+       made of the new low half and the old high half, and a pass-through
+       entry read there sends DMA to any address.
+     - high
+     - A write of ``DT_BASE_LO`` is held and applied with the next write of
+       ``DT_BASE_HI``. A move that changes the size writes the smaller size
+       first and the new size last.
+     - race ``dt_base_halves``, unit ``csr``

@@ -13,6 +13,8 @@ IOMMU changes:
   starts. The address used to be formed from ``DT_BASE`` when the read was
   issued, so a table moved while the read waited on the memory port was read
   beyond its new size.
+- A write of ``DT_BASE_LO`` takes effect with the next write of
+  ``DT_BASE_HI``, so a table move never exposes a base made of two writes.
 - The invalidation valid of the command unit, the buffer release of the
   request unit and the PASID-context ready of the context unit no longer
   take ``rst_n`` through a gate. That gate carried the reset port through
@@ -31,6 +33,9 @@ Remapper changes:
   so an entry of a moved and invalidated table could still be delivered
   after the completion wait. A handle beyond the current table reads nothing
   and faults with HANDLE_RANGE.
+- A write of ``TABLE_BASE_LO`` takes effect with the next write of
+  ``TABLE_BASE_HI``, so a table move never exposes a base made of two
+  writes.
 - A write of kind 3 to ``MSG_VECTOR`` keeps the stored kind, so the own
   message never carries kind 3.
 

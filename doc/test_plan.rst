@@ -477,6 +477,15 @@ watchdog like every other test.
        of one 4 KiB page, a wider range, the domain or a device entry, and a
        completion wait, on three seeds. Every response against the model,
        and a fill withdrawn when an invalidation window opens.
+   * - ``dt_base_halves``
+     - race
+     - A write of ``DT_BASE_LO`` alone, toward a table whose high half
+       differs, then device-entry invalidations and requests that miss.
+       Device-entry reads are at the old base + 32 × RID and responses follow
+       the old entries, and ``DT_BASE_LO`` reads the value written. After
+       ``DT_BASE_HI`` and invalidations with a completion wait, reads and
+       responses follow the new table. Entries at the mixed base are never
+       used.
    * - ``table_move``
      - unit ``ctx``
      - A device-entry read held on the memory port while ``DT_BASE`` and

@@ -11,7 +11,9 @@ latency, each pipeline stage fits a 2.5 ns cycle, and one AXI ID per engine
 meets the ID rule of atomic transactions. Four later faults were found when
 the completion bound was derived and the changed design was reviewed again:
 M6 in the set index, M7 in the derivation of the bound, and M8 and M9, two
-waits without a bound. Tests are
+waits without a bound. M10 and M11 were found in the released design, and the
+changed fetch engine and register map were then reviewed again, which gave
+M12 and M13. Tests are
 named with their suite (``top`` or ``sys`` under ``dv/irm``) and described in
 the test plan.
 
@@ -121,3 +123,41 @@ the test plan.
        one replayed last.
      - the bound checker of ``sk_irm_cache`` and the completion bound
        checked in every top-level test
+   * - M10
+     - An MSI misses and its entry read is held while software moves the
+       table and publishes invalidate-all and a completion wait. The read
+       returns after the invalidation, the engine is stale and reads again,
+       but at the address it formed from the old table base, so the old
+       entry is cached and delivered after the completion wait.
+     - high
+     - An engine holds no address. Every read, first or again, is formed
+       from the engine's handle and the ``TABLE_BASE`` and ``TABLE_SIZE`` of
+       its issue cycle, and a handle beyond the table reads nothing and
+       faults with HANDLE_RANGE.
+     - top ``table_move_stale_fetch``, ``table_shrink_in_flight``,
+       ``table_move_random``, and the cache bench's base and size changes
+   * - M11
+     - ``MSG_VECTOR`` is written with kind 3, and the own message goes out
+       with kind 3, which ``m_int`` never carries.
+     - low
+     - A write of kind 3 keeps the stored kind.
+     - top ``own_message_kind``, ``registers``
+   * - M12
+     - The table moves across a 4 GiB boundary. Between the writes of
+       ``TABLE_BASE_LO`` and ``TABLE_BASE_HI`` an entry read goes to a base
+       made of the new low half and the old high half, and the entry read
+       there can post to any address.
+     - high
+     - A write of ``TABLE_BASE_LO`` is held and applied with the next write
+       of ``TABLE_BASE_HI``. A move that changes the size writes the smaller
+       size first and the new size last.
+     - top ``table_base_halves``
+   * - M13
+     - A fetch whose handle the new ``TABLE_SIZE`` puts beyond the table is
+       stale when its beat is discarded. The plan did not say that the range
+       decision clears the stale bit, and read as if the engine replayed and
+       asked to read again without end.
+     - medium
+     - The range decision is taken in the read state and clears the stale
+       bit as a granted read does, so the replays end the engine.
+     - cache bench, table size cut below a read in flight

@@ -161,6 +161,14 @@ interface, with the memory latency and address wait measured in that test.
      - Writes of kind 3 to ``MSG_VECTOR``, also with byte strobes and with a
        read in the next transfer, keep the stored kind and write the vector,
        and the own message carries the kept kind.
+   * - ``table_base_halves``
+     - A write of ``TABLE_BASE_LO`` alone, toward a table whose high half
+       differs, then an invalidate-all and MSIs that miss. Every entry read
+       goes to the old table, every message carries its entry, and
+       ``TABLE_BASE_LO`` reads the value written. After ``TABLE_BASE_HI``, an
+       invalidate-all and a completion wait, reads and messages come from the
+       new table. Entries at the old high half and the new low half are never
+       used.
 
 System suite
 ------------
