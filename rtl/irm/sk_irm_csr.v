@@ -68,7 +68,7 @@ module sk_irm_csr (
   reg [`IRM_VECTOR_W-1:0] msg_vector_reg;
   reg [`IRM_KIND_W-1:0] msg_kind_reg;
   reg [BASE_LO_W-1:0] table_lo_reg;
-  reg [BASE_LO_W-1:0] table_lo_write_reg;
+  reg [BASE_LO_W-1:0] staged_lo_reg;
   reg [BASE_HI_W-1:0] table_hi_reg;
   reg [`IRM_TABLE_SIZE_W-1:0] table_size_reg;
   reg [BASE_LO_W-1:0] cmd_lo_reg;
@@ -111,7 +111,7 @@ module sk_irm_csr (
       `IRM_REG_IRQ_ENABLE:     view[`IRM_IRQ_W-1:0] = irq_enable_reg;
       `IRM_REG_MSG_DEST:       view = msg_dest_reg;
       `IRM_REG_MSG_VECTOR:     view[MSG_VECTOR_W-1:0] = {msg_kind_reg, msg_vector_reg};
-      `IRM_REG_TABLE_BASE_LO:  view[31:12] = table_lo_write_reg;
+      `IRM_REG_TABLE_BASE_LO:  view[31:12] = staged_lo_reg;
       `IRM_REG_TABLE_BASE_HI:  view[BASE_HI_W-1:0] = table_hi_reg;
       `IRM_REG_TABLE_SIZE:     view[`IRM_TABLE_SIZE_W-1:0] = table_size_reg;
       `IRM_REG_CMD_BASE_LO:    view[31:12] = cmd_lo_reg;
@@ -161,24 +161,24 @@ module sk_irm_csr (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ctrl_reg           <= {CTRL_W{1'b0}};
-      irq_enable_reg     <= {`IRM_IRQ_W{1'b0}};
-      msg_dest_reg       <= 32'd0;
-      msg_vector_reg     <= {`IRM_VECTOR_W{1'b0}};
-      msg_kind_reg       <= `IRM_KIND_FIXED;
-      table_lo_reg       <= {BASE_LO_W{1'b0}};
-      table_lo_write_reg <= {BASE_LO_W{1'b0}};
-      table_hi_reg       <= {BASE_HI_W{1'b0}};
-      table_size_reg     <= {`IRM_TABLE_SIZE_W{1'b0}};
-      cmd_lo_reg         <= {BASE_LO_W{1'b0}};
-      cmd_hi_reg         <= {BASE_HI_W{1'b0}};
-      cmd_size_reg       <= {`IRM_RING_SIZE_W{1'b0}};
-      cmd_tail_reg       <= {`IRM_RING_INDEX_W{1'b0}};
-      log_lo_reg         <= {BASE_LO_W{1'b0}};
-      log_hi_reg         <= {BASE_HI_W{1'b0}};
-      log_size_reg       <= {`IRM_RING_SIZE_W{1'b0}};
-      log_head_reg       <= {`IRM_RING_INDEX_W{1'b0}};
-      contain_reg        <= CONTAIN_RESET;
+      ctrl_reg       <= {CTRL_W{1'b0}};
+      irq_enable_reg <= {`IRM_IRQ_W{1'b0}};
+      msg_dest_reg   <= 32'd0;
+      msg_vector_reg <= {`IRM_VECTOR_W{1'b0}};
+      msg_kind_reg   <= `IRM_KIND_FIXED;
+      table_lo_reg   <= {BASE_LO_W{1'b0}};
+      staged_lo_reg  <= {BASE_LO_W{1'b0}};
+      table_hi_reg   <= {BASE_HI_W{1'b0}};
+      table_size_reg <= {`IRM_TABLE_SIZE_W{1'b0}};
+      cmd_lo_reg     <= {BASE_LO_W{1'b0}};
+      cmd_hi_reg     <= {BASE_HI_W{1'b0}};
+      cmd_size_reg   <= {`IRM_RING_SIZE_W{1'b0}};
+      cmd_tail_reg   <= {`IRM_RING_INDEX_W{1'b0}};
+      log_lo_reg     <= {BASE_LO_W{1'b0}};
+      log_hi_reg     <= {BASE_HI_W{1'b0}};
+      log_size_reg   <= {`IRM_RING_SIZE_W{1'b0}};
+      log_head_reg   <= {`IRM_RING_INDEX_W{1'b0}};
+      contain_reg    <= CONTAIN_RESET;
     end else if (write) begin
       case (addr)
         `IRM_REG_CTRL:          ctrl_reg <= merged[CTRL_W-1:0];
@@ -190,10 +190,10 @@ module sk_irm_csr (
         end
         // the low half waits for the high half, so no fetch sees a base
         // made of two writes
-        `IRM_REG_TABLE_BASE_LO: table_lo_write_reg <= merged[31:12];
+        `IRM_REG_TABLE_BASE_LO: staged_lo_reg <= merged[31:12];
         `IRM_REG_TABLE_BASE_HI: begin
           table_hi_reg <= merged[BASE_HI_W-1:0];
-          table_lo_reg <= table_lo_write_reg;
+          table_lo_reg <= staged_lo_reg;
         end
         `IRM_REG_TABLE_SIZE:    table_size_reg <= merged[`IRM_TABLE_SIZE_W-1:0];
         `IRM_REG_CMD_BASE_LO:   cmd_lo_reg <= merged[31:12];
