@@ -27,11 +27,12 @@ Targets missed
   (``make pnr``). The same synthesis gives figures tens of picoseconds apart
   from run to run.
 
-- ``.ci/run`` (``make ci``) took 61 minutes from a clean checkout on eight
-  cores, past the hour aimed at, with both built blocks. The coverage run's
-  Verilator tests take about 45 minutes of it, and running the proofs and
-  mutants beside it saved little. Fewer or shorter coverage runs of the long
-  system tests would be needed to bring it under the hour.
+- ``.ci/run`` (``make ci``) took 62 minutes from a clean checkout on eight
+  cores, past the hour aimed at, with both built blocks, and for about half
+  of that time another coverage run shared the machine. The coverage run's
+  Verilator tests take about 45 to 50 minutes of it, and running the proofs
+  and mutants beside it saved little. Fewer or shorter coverage runs of the
+  long system tests would be needed to bring it under the hour.
 
 Failing tests
 -------------

@@ -48,6 +48,13 @@ specifications state several outcomes that they had left open.
 
 The release passed:
 
+- ``make ci`` from a clean checkout with an empty home folder, in
+  ``.ci/run``: lint, 174 test runs (102 of the IOMMU, of which
+  ``fault_isolation_hostile`` fails as a listed known issue, and 72 of the
+  remapper), elaboration, coverage (IOMMU 99.9% of lines and 99.8% of
+  branches, remapper 99.6% and 99.5%, every cover point hit), every proof
+  and the 60 mutant rows (56 killed, 1 proved equivalent, 3 waived), in 62
+  minutes on eight cores.
 - ``make pnr`` for both blocks. Every unit routed with no router DRC
   violation and no negative setup or hold slack at either corner at
   400 MHz, every routed netlist proved equal to its RTL, each block timed
