@@ -64,7 +64,6 @@ task automatic test_reset_mid_traffic();
   longint rel_taken;
   longint atsc_taken;
   longint apb_taken;
-  longint ready_cycle;
   bit [31:0] data;
   bit error;
   set_watchdog(300000);
@@ -121,7 +120,7 @@ task automatic test_reset_mid_traffic();
       release_in_first_cycle(old_tag, rel_taken);
       completion_in_first_cycle(reset_rids[0], old_itag, atsc_taken);
       apb_in_first_cycle(apb_taken, data, error);
-      req_ready_cycle(ready_cycle);
+      expect_req_ready_second_cycle();
     join
     if (rel_taken != 2)
       fail($sformatf("release in the first cycle after reset taken after %0d cycles", rel_taken));
@@ -136,9 +135,6 @@ task automatic test_reset_mid_traffic();
            data
            ));
 
-    if (ready_cycle != 2)
-      fail($sformatf("s_req_ready first high in cycle %0d after reset, expected cycle 2",
-                     ready_cycle));
     harness.rc.wait_responses();
     wait_cycles(50);
     reg_value(`SK_REG_CTRL, data);

@@ -21,11 +21,13 @@ endtask
 
 // Call in the time step that drives rst_n high. Cycle 1 is the first in which
 // rst_n is high, and each cycle is sampled at the edge that ends it.
-task automatic req_ready_cycle(output longint first_high);
+task automatic expect_req_ready_second_cycle();
   longint start;
   start = cycle;
   do @(posedge clk); while (!s_req_ready && cycle - start < 10);
-  first_high = cycle - start;
+  if (cycle - start != 2)
+    fail($sformatf("s_req_ready first high in cycle %0d after reset, expected cycle 2",
+                   cycle - start));
 endtask
 
 task automatic reg_write(bit [11:0] address, bit [31:0] data);

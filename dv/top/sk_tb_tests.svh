@@ -918,7 +918,6 @@ task automatic test_reset_mid_traffic();
   bit [31:0] value;
   bit [31:0] data;
   bit error;
-  longint ready_cycle;
   start_block(16, 6, 15);
   reg_write(`SK_REG_CONTAIN_THRESH, 0);
   random_setup(-1, 4, 12, 8, 2, 2);
@@ -941,7 +940,7 @@ task automatic test_reset_mid_traffic();
     // an access whose setup phase is the first cycle after reset sees reset values
     rst_n <= 1'b1;
     fork
-      req_ready_cycle(ready_cycle);
+      expect_req_ready_second_cycle();
       begin
         apb.transfer(0, `SK_REG_ID, 0, data, error);
         if (error || data != `SK_ID_VALUE) fail($sformatf("ID after reset reads %h", data));
@@ -949,9 +948,6 @@ task automatic test_reset_mid_traffic();
         if (data != 0) fail($sformatf("CTRL after reset reads %h", data));
       end
     join
-    if (ready_cycle != 2)
-      fail($sformatf("s_req_ready first high in cycle %0d after reset, expected cycle 2",
-                     ready_cycle));
     harness.rc.wait_responses();
     wait_cycles(8);
     setup_device_table(dt_size);
