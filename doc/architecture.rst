@@ -147,7 +147,10 @@ Context fetch
 A device-cache miss parks the request and asks the context fetch engine in
 ``sk_ctx`` for the entry, one two-beat read at ``DT_BASE`` + 32 × RID. A
 fetch for a RID already being fetched merges into the same buffer. There are
-four buffers, one AXI ID each. The engine checks the entry and fills the
+four buffers, one AXI ID each. A buffer's read address is formed when the
+buffer is taken, from the ``DT_BASE`` of that cycle for a device entry or the
+PASID table pointer for a PASID entry, so the read issue only selects a
+stored address. The engine checks the entry and fills the
 device cache, and each waiting slot replays through the pipeline carrying
 the buffer number, so the replay cannot miss the device cache again and a
 TLB hit still answers it. When no buffer is free the slot waits for one and

@@ -90,6 +90,7 @@ module sk_ctx_fetch (
   localparam PAGE_SHIFT = 12;
   localparam DTE_SHIFT = 5;
   localparam PASID_ENTRY_SHIFT = 4;
+  localparam ENTRY_ADDR_W = `SK_AXI_ADDR_W - PASID_ENTRY_SHIFT;
   localparam BEAT_W = `SK_AXI_DATA_W;
   localparam [`SK_DTE_W-1:0] DTE_RSVD = `SK_DTE_RSVD_MASK;
   localparam [`SK_PTE_ENTRY_W-1:0] PASID_RSVD = `SK_PASID_RSVD_MASK;
@@ -120,7 +121,7 @@ module sk_ctx_fetch (
 
   // buffer contents
   reg     [     `SK_RID_W-1:0] rid_reg         [   0:BUFS-1];
-  reg     [     `SK_PPN_W-1:0] dt_base_reg     [   0:BUFS-1];
+  reg     [  ENTRY_ADDR_W-1:0] entry_addr_reg  [   0:BUFS-1];
   reg     [   `SK_PASID_W-1:0] pasid_reg       [   0:BUFS-1];
   reg     [     `SK_DOM_W-1:0] domain_reg      [   0:BUFS-1];
   reg     [    `SK_MODE_W-1:0] mode_reg        [   0:BUFS-1];
@@ -389,11 +390,6 @@ module sk_ctx_fetch (
 
   wire [BUF_W-1:0] ar_pick = first_index(ar_want);
   wire ar_load = (!ar_valid_reg || m_ar_ready) && (|ar_want);
-  wire [`SK_AXI_ADDR_W-1:0] dte_addr = {dt_base_reg[ar_pick], {PAGE_SHIFT{1'b0}}} +
-      {{(`SK_AXI_ADDR_W - `SK_RID_W - DTE_SHIFT) {1'b0}}, rid_reg[ar_pick], {DTE_SHIFT{1'b0}}};
-  wire [`SK_AXI_ADDR_W-1:0] pasid_addr = {pt_ptr_reg[ar_pick], {PAGE_SHIFT{1'b0}}} +
-      {{(`SK_AXI_ADDR_W - `SK_PASID_W - PASID_ENTRY_SHIFT) {1'b0}}, pasid_reg[ar_pick],
-       {PASID_ENTRY_SHIFT{1'b0}}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -408,7 +404,7 @@ module sk_ctx_fetch (
   always @(posedge clk) begin
     if (ar_load) begin
       ar_buf_reg  <= ar_pick;
-      ar_addr_reg <= kind_pasid_reg[ar_pick] ? pasid_addr : dte_addr;
+      ar_addr_reg <= {entry_addr_reg[ar_pick], {PASID_ENTRY_SHIFT{1'b0}}};
       ar_len_reg  <= kind_pasid_reg[ar_pick] ? LEN_PASID : LEN_DTE;
     end
   end
@@ -461,6 +457,14 @@ module sk_ctx_fetch (
     end
   end
 
+  // entry addresses, formed at allocation so that the read issue only selects.
+  // they are kept in units of the smaller entry
+  wire [ENTRY_ADDR_W-1:0] dte_addr = {cfg_dt_base, {(PAGE_SHIFT - PASID_ENTRY_SHIFT) {1'b0}}} +
+      {{(ENTRY_ADDR_W - `SK_RID_W - DTE_SHIFT + PASID_ENTRY_SHIFT) {1'b0}}, cm_rid,
+       {(DTE_SHIFT - PASID_ENTRY_SHIFT) {1'b0}}};
+  wire [ENTRY_ADDR_W-1:0] pasid_addr = {pm_pt_ptr, {(PAGE_SHIFT - PASID_ENTRY_SHIFT) {1'b0}}} +
+      {{(ENTRY_ADDR_W - `SK_PASID_W) {1'b0}}, pm_pasid};
+
   // index decodes
   wire [BUFS-1:0] cm_alloc_vec = onehot(cm_alloc, cm_alloc_buf);
   wire [BUFS-1:0] pm_alloc_vec = onehot(pm_alloc, pm_alloc_buf);
@@ -474,13 +478,13 @@ module sk_ctx_fetch (
   wire [BUFS-1:0] dl_vec = onehot(dl_go, dl_buf);
 
   // buffer control
-  reg [   BUFS-1:0] busy_next;
-  reg [   BUFS-1:0] issued_next;
-  reg [   BUFS-1:0] done_next;
-  reg [   BUFS-1:0] stale_next;
-  reg [   BUFS-1:0] fill_next;
-  reg [   BUFS-1:0] pfill_next;
-  reg [   BUFS-1:0] pipe_next;
+  reg [BUFS-1:0] busy_next;
+  reg [BUFS-1:0] issued_next;
+  reg [BUFS-1:0] done_next;
+  reg [BUFS-1:0] stale_next;
+  reg [BUFS-1:0] fill_next;
+  reg [BUFS-1:0] pfill_next;
+  reg [BUFS-1:0] pipe_next;
   reg [WALKERS-1:0] waiters_next[0:BUFS-1];
 
   always @(*) begin
@@ -570,7 +574,7 @@ module sk_ctx_fetch (
         bad_reg[b]         <= 1'b0;
         err_reg[b]         <= 1'b0;
         rid_reg[b]         <= cm_rid;
-        dt_base_reg[b]     <= cfg_dt_base;
+        entry_addr_reg[b]  <= dte_addr;
         status_reg[b]      <= cm_range ? `SK_ST_INVALID_DTE : `SK_ST_OK;
         reason_reg[b]      <= cm_range ? `SK_IDE_RID_RANGE : {`SK_REASON_W{1'b0}};
       end else if (pm_alloc_vec[b]) begin
@@ -584,6 +588,7 @@ module sk_ctx_fetch (
         pasid_reg[b]       <= pm_pasid;
         domain_reg[b]      <= pm_domain;
         pt_ptr_reg[b]      <= pm_pt_ptr;
+        entry_addr_reg[b]  <= pasid_addr;
         status_reg[b]      <= `SK_ST_OK;
         reason_reg[b]      <= {`SK_REASON_W{1'b0}};
       end else if (beat_vec[b]) begin
