@@ -203,12 +203,15 @@ completed while the slot waited is seen.
 ``sk_req_walker`` keeps the owner RID of each walker, and one bit per slot and
 walker that is set when the walker's owner is the slot's RID. A walker's bits
 are written for every slot when it gets an owner, and a slot's bits for every
-walker when the slot is taken. ``sk_ptw`` sends which walkers are reserved or
-walking (``walker_held``). From these, the walkers of each owner are counted
-over the eight walkers, and the capped marks of the next cycle are registered,
-one per slot, with a second mark that tells the two capped RIDs apart (at most
-two RIDs can hold four of eight walkers). The waiting slots that are not
-capped are eligible. When every waiting slot is capped, they are all eligible
+walker when the slot is taken. Which walkers share an owner is kept in
+registers beside the owners, and updated from compares of the registered
+reservation and start RIDs, so no compare waits on a selected owner.
+``sk_ptw`` sends which walkers are reserved or walking (``walker_held``).
+From these, the walkers of each owner are counted over the eight walkers,
+and the capped marks of the next cycle are registered, one per slot. At most
+two RIDs can hold four of eight walkers, and two such RIDs hold every
+walker between them, so a slot's bit for walker 0 tells them apart. The
+waiting slots that are not capped are eligible. When every waiting slot is capped, they are all eligible
 if one RID is capped and none if two are. The eligible slots then go to a
 64-way oldest-first select, the same as the parking select, so the cycle of
 the choice holds only registered marks.

@@ -425,6 +425,12 @@ watchdog like every other test.
      - race
      - A freed walker goes to another RID's waiting miss while one RID holds
        four walkers.
+   * - ``walker_two_rids_capped``
+     - race
+     - Two RIDs alone with six or seven misses each, so that both hold four
+       walkers and a walker in its first free cycle is counted for both.
+       Every miss is answered, and the walker-limit checker finds no fifth
+       walker for a RID.
    * - ``reset_during_command``
      - race
      - Reset during a command fetch, its execution and a completion-wait
@@ -518,6 +524,9 @@ Cover points
    * - ``cp_walker_wait``
      - A miss is answered WAIT because every walker is busy, and a walker is
        reserved past an older waiting slot whose RID holds four walkers.
+   * - ``cp_walker_two_capped``
+     - Slots of two RIDs that hold four walkers each wait, and no other slot
+       waits, so no slot is eligible.
    * - ``cp_fetch_merge``
      - A device-entry miss merges into a fetch in flight.
    * - ``cp_no_fetch_buffer``

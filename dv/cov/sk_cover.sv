@@ -564,7 +564,10 @@ module sk_cover_walker (
     input logic [          `SK_SLOTS-1:0] capped_reg,
     input logic [`SK_SLOTS*`SK_SLOTS-1:0] older,
     input logic                           wf_valid,
-    input logic [          `SK_SLOTS-1:0] wf_grant
+    input logic [          `SK_SLOTS-1:0] wf_grant,
+    input logic                           any_wait,
+    input logic                           any_open,
+    input logic                           two_capped
 );
 
   localparam N = `SK_SLOTS;
@@ -573,7 +576,12 @@ module sk_cover_walker (
     cp_walker_wait: coverpoint passed_over {bins rid_limit = {1'b1};}
   endgroup
 
+  covergroup cg_walker_two_capped with function sample (bit none_eligible);
+    cp_walker_two_capped: coverpoint none_eligible {bins two_rids = {1'b1};}
+  endgroup
+
   cg_walker_wait u_walker_wait = new;
+  cg_walker_two_capped u_walker_two_capped = new;
 
   // a reservation that passes over an older slot whose requester is capped
   logic passed_over;
@@ -588,6 +596,7 @@ module sk_cover_walker (
 
   always @(posedge clk) begin
     if (rst_n && wf_valid && passed_over) u_walker_wait.sample(1'b1);
+    if (rst_n && any_wait && !any_open && two_capped) u_walker_two_capped.sample(1'b1);
   end
 
 endmodule

@@ -341,6 +341,44 @@ task automatic test_walker_rid_limit();
   finish_test();
 endtask
 
+// two RIDs alone, each with more misses than four, so that both hold four
+// walkers and a walker in its first free cycle is counted for both
+
+task automatic test_walker_two_rids_capped();
+  int serials[$];
+  int step;
+  start_block(16);
+  void'(flat_table(8, 60));
+  for (int r = 0; r < 8; r++) read_page(r, 0, 0, 64'h0);
+  wait_idle();
+  step = 1;
+
+  for (int round = 0; round < 4; round++) begin
+    mem_latency_min = 100 + 50 * round;
+    mem_latency_max = 400;
+    serials.delete();
+    for (int n = 0; n < 6 + round % 2; n++)
+      for (int r = 1; r <= 2; r++) begin
+        serials.push_back(next_serial());
+        read_page(16'(r), 0, 0, 64'(2 * step++) * 64'h1000);
+      end
+    wait_responses();
+    foreach (serials[i])
+      if (!records[serials[i]].answered || records[serials[i]].status)
+        fail($sformatf(
+             "round %0d: request %0d answered %0d status %0d",
+             round,
+             serials[i],
+             records[serials[i]].answered,
+             records[serials[i]].status
+             ));
+    wait_idle();
+  end
+  mem_latency_min = 50;
+  mem_latency_max = 300;
+  finish_test();
+endtask
+
 // reserved walkers whose replays are answered CONTAINED or aborted with
 // translation off, then traffic of other RIDs that needs every walker
 

@@ -2135,6 +2135,7 @@ task automatic run_test(string name);
     "ats_completion_zero_timeout": test_ats_completion_zero_timeout();
     "fence_epoch_full": test_fence_epoch_full();
     "walker_rid_limit": test_walker_rid_limit();
+    "walker_two_rids_capped": test_walker_two_rids_capped();
     "walker_reserved_release": test_walker_reserved_release();
     "reset_during_command": test_reset_during_command();
     "walker_contention_random": test_walker_contention_random();

@@ -40,34 +40,73 @@ module sk_req_walker (
   reg [W-1:0] match_reg[0:N-1];
 
   // reservation and start of last cycle, whose owners are written in this
-  // cycle
+  // cycle. the walkers they name are kept decoded, so that the owner and
+  // same-owner selects below start from registers
   reg pend_valid_reg;
-  reg [`SK_WALKER_W-1:0] pend_walker_reg;
+  reg [W-1:0] pend_here_reg;
   reg [`SK_RID_W-1:0] pend_rid_reg;
   reg start_valid_reg;
-  reg [`SK_WALKER_W-1:0] start_walker_reg;
+  reg [W-1:0] start_here_reg;
   reg [`SK_RID_W-1:0] start_rid_reg;
+
+  // which walkers share an owner, kept beside the owners
+  reg [W-1:0] same_reg[0:W-1];
 
   // capped marks, kept as registers for the cycle ahead
   reg [W-1:0] capped_walker_reg;
   reg [W-1:0] near_walker_reg;
   reg [N-1:0] capped_reg;
-  reg [N-1:0] first_reg;
 
-  // owners of the next cycle
-  reg [W-1:0] pend_here;
-  reg [W-1:0] start_here;
+  // the owners that last cycle's start and reservation bring, compared with
+  // the owners of this cycle and with each other
+  reg [W-1:0] start_same_old;
+  reg [W-1:0] pend_same_old;
+  wire start_same_pend = start_rid_reg == pend_rid_reg;
+  always @(*) begin
+    for (w = 0; w < W; w = w + 1) begin
+      start_same_old[w] = start_rid_reg == owner_reg[w];
+      pend_same_old[w]  = pend_rid_reg == owner_reg[w];
+    end
+  end
+
+  // owners of the next cycle, a start taking precedence over a reservation
+  wire [W-1:0] pend_only = pend_here_reg & ~start_here_reg;
+  wire [W-1:0] kept = ~(pend_here_reg | start_here_reg);
   reg [`SK_RID_W-1:0] owner_next[0:W-1];
   always @(*) begin
     for (w = 0; w < W; w = w + 1) begin
-      pend_here[w]  = pend_valid_reg && pend_walker_reg == w[`SK_WALKER_W-1:0];
-      start_here[w] = start_valid_reg && start_walker_reg == w[`SK_WALKER_W-1:0];
-      if (start_here[w]) begin
+      if (start_here_reg[w]) begin
         owner_next[w] = start_rid_reg;
-      end else if (pend_here[w]) begin
+      end else if (pend_here_reg[w]) begin
         owner_next[w] = pend_rid_reg;
       end else begin
         owner_next[w] = owner_reg[w];
+      end
+    end
+  end
+
+  // same-owner pairs of the next cycle, selected from the compares above
+  // rather than formed by comparing the selected owners
+  reg [W-1:0] same_next[0:W-1];
+  always @(*) begin
+    for (w = 0; w < W; w = w + 1) begin
+      for (v = 0; v < W; v = v + 1) begin
+        if (w == v) begin
+          same_next[w][v] = 1'b1;
+        end else if (kept[w] && kept[v]) begin
+          same_next[w][v] = same_reg[w][v];
+        end else if (start_here_reg[w] && kept[v]) begin
+          same_next[w][v] = start_same_old[v];
+        end else if (pend_only[w] && kept[v]) begin
+          same_next[w][v] = pend_same_old[v];
+        end else if (kept[w] && start_here_reg[v]) begin
+          same_next[w][v] = start_same_old[w];
+        end else if (kept[w] && pend_only[v]) begin
+          same_next[w][v] = pend_same_old[w];
+        end else begin
+          // one walker takes the start and the other the reservation
+          same_next[w][v] = start_same_pend;
+        end
       end
     end
   end
@@ -78,7 +117,6 @@ module sk_req_walker (
   // the next cycle reserves nothing and starts nothing it could count against
   wire [W-1:0] held_next = walker_held;
 
-  reg [W-1:0] same_next[0:W-1];
   reg [`SK_WALKER_W:0] owned_next[0:W-1];
   reg [W-1:0] capped_walker_next;
   reg [W-1:0] near_walker_next;
@@ -86,30 +124,29 @@ module sk_req_walker (
     for (w = 0; w < W; w = w + 1) begin
       owned_next[w] = {(`SK_WALKER_W + 1) {1'b0}};
       for (v = 0; v < W; v = v + 1) begin
-        same_next[w][v] = owner_next[w] == owner_next[v];
-        owned_next[w]   = owned_next[w] + {{`SK_WALKER_W{1'b0}}, held_next[v] && same_next[w][v]};
+        owned_next[w] = owned_next[w] + {{`SK_WALKER_W{1'b0}}, held_next[v] && same_next[w][v]};
       end
       capped_walker_next[w] = held_next[w] && owned_next[w] >= LIMIT;
       near_walker_next[w]   = held_next[w] && owned_next[w] >= LIMIT - 1;
     end
   end
 
-  // the first capped walker names one capped rid, and with at most two
-  // capped rids the other marks are the second
-  reg [W-1:0] first_walker_next;
-  reg first_found;
+  // match rows of the next cycle, the allocated slot's row taken last
+  wire alloc_same_start = alloc_rid == start_rid_reg;
+  wire alloc_same_pend = alloc_rid == pend_rid_reg;
+  reg [W-1:0] alloc_match;
   always @(*) begin
-    first_walker_next = {W{1'b0}};
-    first_found = 1'b0;
     for (w = 0; w < W; w = w + 1) begin
-      if (capped_walker_next[w] && !first_found) begin
-        first_found = 1'b1;
-        first_walker_next = same_next[w] & capped_walker_next;
+      if (start_here_reg[w]) begin
+        alloc_match[w] = alloc_same_start;
+      end else if (pend_here_reg[w]) begin
+        alloc_match[w] = alloc_same_pend;
+      end else begin
+        alloc_match[w] = alloc_rid == owner_reg[w];
       end
     end
   end
 
-  // match rows of the next cycle, the allocated slot's row taken last
   reg [N-1:0] pend_match;
   reg [N-1:0] start_match;
   reg [W-1:0] match_next  [0:N-1];
@@ -118,12 +155,10 @@ module sk_req_walker (
       pend_match[s]  = slot_rid[s*`SK_RID_W+:`SK_RID_W] == pend_rid_reg;
       start_match[s] = slot_rid[s*`SK_RID_W+:`SK_RID_W] == start_rid_reg;
       if (alloc_valid && alloc_slot == s[`SK_SLOT_W-1:0]) begin
-        for (w = 0; w < W; w = w + 1) begin
-          match_next[s][w] = alloc_rid == owner_next[w];
-        end
+        match_next[s] = alloc_match;
       end else begin
-        match_next[s] = (match_reg[s] & ~pend_here & ~start_here) |
-            (pend_here & {W{pend_match[s]}}) | (start_here & {W{start_match[s]}});
+        match_next[s] = (match_reg[s] & ~pend_here_reg & ~start_here_reg) |
+            (pend_here_reg & {W{pend_match[s]}}) | (start_here_reg & {W{start_match[s]}});
       end
     end
   end
@@ -132,6 +167,7 @@ module sk_req_walker (
     if (!rst_n) begin
       for (w = 0; w < W; w = w + 1) begin
         owner_reg[w] <= {`SK_RID_W{1'b0}};
+        same_reg[w]  <= {W{1'b1}};
       end
       for (s = 0; s < N; s = s + 1) begin
         match_reg[s] <= {W{1'b0}};
@@ -139,15 +175,14 @@ module sk_req_walker (
       capped_walker_reg <= {W{1'b0}};
       near_walker_reg <= {W{1'b0}};
       capped_reg <= {N{1'b0}};
-      first_reg <= {N{1'b0}};
     end else begin
       for (w = 0; w < W; w = w + 1) begin
         owner_reg[w] <= owner_next[w];
+        same_reg[w]  <= same_next[w];
       end
       for (s = 0; s < N; s = s + 1) begin
         match_reg[s]  <= match_next[s];
         capped_reg[s] <= |(match_next[s] & capped_walker_next);
-        first_reg[s]  <= |(match_next[s] & first_walker_next);
       end
       capped_walker_reg <= capped_walker_next;
       near_walker_reg   <= near_walker_next;
@@ -158,7 +193,19 @@ module sk_req_walker (
   // and two capped rids waiting leave no slot eligible
   wire [N-1:0] capped_wait = wait_vec & capped_reg;
   wire [N-1:0] open = wait_vec & ~capped_reg;
-  wire two_capped = (|(capped_wait & first_reg)) && (|(capped_wait & ~first_reg));
+
+  // with no more than eight walkers, at most two rids are capped at once and
+  // then they hold every walker between them, so the owner of walker 0 tells
+  // the two apart. the slots of a single capped rid agree on that column,
+  // because the match rows of waiting slots follow the owners exactly
+  reg  [N-1:0] owns_first;
+  always @(*) begin
+    for (s = 0; s < N; s = s + 1) begin
+      owns_first[s] = match_reg[s][0];
+    end
+  end
+
+  wire two_capped = (|(capped_wait & owns_first)) && (|(capped_wait & ~owns_first));
   wire any_wait = |wait_vec;
   wire any_open = |open;
   wire [N-1:0] cand = any_open ? open : (two_capped ? {N{1'b0}} : wait_vec);
@@ -194,17 +241,19 @@ module sk_req_walker (
   always @(posedge clk) begin
     if (!rst_n) begin
       pend_valid_reg  <= 1'b0;
+      pend_here_reg   <= {W{1'b0}};
       start_valid_reg <= 1'b0;
+      start_here_reg  <= {W{1'b0}};
     end else begin
       pend_valid_reg  <= wf_valid;
+      pend_here_reg   <= {{(W - 1) {1'b0}}, wf_valid} << wf_walker;
       start_valid_reg <= start_valid;
+      start_here_reg  <= {{(W - 1) {1'b0}}, start_valid} << start_walker;
     end
   end
 
   always @(posedge clk) begin
-    pend_walker_reg <= wf_walker;
-    pend_rid_reg <= sel_rid;
-    start_walker_reg <= start_walker;
+    pend_rid_reg  <= sel_rid;
     start_rid_reg <= start_rid;
   end
 
