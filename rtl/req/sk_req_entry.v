@@ -104,10 +104,24 @@ module sk_req_entry (
   end
 
   wire [ `SK_SLOTS-1:0] free_other = free_vec & ~current;
-  wire [ `SK_SLOTS-1:0] first_any = free_vec & ~(free_vec - 1'b1);
-  wire [ `SK_SLOTS-1:0] first_other = free_other & ~(free_other - 1'b1);
+  wire [ `SK_SLOTS-1:0] first_any;
+  wire [ `SK_SLOTS-1:0] first_other;
   wire [`SK_SLOT_W-1:0] slot_any;
   wire [`SK_SLOT_W-1:0] slot_other;
+
+  sk_lowest_one #(
+      .N(`SK_SLOTS)
+  ) u_any_lowest (
+      .bits  (free_vec),
+      .lowest(first_any)
+  );
+
+  sk_lowest_one #(
+      .N(`SK_SLOTS)
+  ) u_other_lowest (
+      .bits  (free_other),
+      .lowest(first_other)
+  );
 
   sk_req_encode u_any_encode (
       .onehot(first_any),

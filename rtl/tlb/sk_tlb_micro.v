@@ -116,7 +116,15 @@ module sk_tlb_micro #(
   end
 
   // cycle 3: first hit wins
-  wire [ENTRIES-1:0] first_hit = hit_reg & (~hit_reg + 1'b1);
+  wire [ENTRIES-1:0] first_hit;
+
+  sk_lowest_one #(
+      .N(ENTRIES)
+  ) u_first_hit (
+      .bits  (hit_reg),
+      .lowest(first_hit)
+  );
+
   reg [`SK_PPN_W-1:0] select_ppn;
   reg [SPAN_W-1:0] select_mask;
   reg [`SK_SIZE_W-1:0] select_size;
