@@ -100,12 +100,18 @@ elab-%:
 	@mkdir -p $(BUILD)/elab/$*
 	$(call elab_run,$(RTL_F_$*),$(TOP_$*),$(BUILD)/elab/$*)
 
+# a block's synthesis fails when its worst slack is below its floor, which is
+# zero unless the known issues list a miss, whose figure is then the floor
+SYNTH_FLOOR_iommu := 0
+SYNTH_FLOOR_irm := 0
+SYNTH_FLOOR_atc := 0
+
 synth-%:
 	@mkdir -p $(BUILD)/synth/$*
 	$(call synth_run,$(RTL_F_$*),$(TOP_$*),syn/$(TOP_$*).sdc,SK_ASAP7_MACROS,$(BUILD)/synth/$*)
 	python3 syn/report.py --summary $(BUILD)/synth/$*/summary.rpt \
 	  --endpoints $(BUILD)/synth/$*/endpoints.rpt --paths $(BUILD)/synth/$*/paths.rpt \
-	  --macros $(BUILD)/synth/$*/macros.rpt
+	  --macros $(BUILD)/synth/$*/macros.rpt --floor $(SYNTH_FLOOR_$*)
 
 # units one at a time, smallest first, then each block's synthesized netlist
 # in the simulator, and the report gives the verdict. A unit takes the file

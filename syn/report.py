@@ -157,6 +157,8 @@ def main():
     parser.add_argument("--paths", required=True, help="full failing paths")
     parser.add_argument("--macros", required=True, help="macro instances")
     parser.add_argument("--show", type=int, default=5, help="paths listed per unit")
+    parser.add_argument("--floor", type=float, required=True,
+                        help="worst slack in ps below which the run fails")
     args = parser.parse_args()
 
     try:
@@ -211,6 +213,13 @@ def main():
         for path in listed[: args.show]:
             print(f"  {path['slack']:9.1f} {path['depth']:5d}  "
                   f"{short_name(path['start'])} -> {short_name(path['end'])}")
+
+    # verdict
+    if summary["worst_slack"] < args.floor:
+        print(f"\nfailed: worst slack {summary['worst_slack']:.1f} ps is below the floor of "
+              f"{args.floor:.1f} ps")
+        return 1
+    print(f"\npassed: worst slack is not below the floor of {args.floor:.1f} ps")
     return 0
 
 
