@@ -40,9 +40,9 @@ include tools/tools.mk
 all: lint test elab
 
 # coverage runs beside the proofs and then the mutants, which use the cores
-# that its longest tests leave idle
+# that its longest tests leave idle, and beside the full-size synthesis
 ci: lint test elab
-	@$(MAKE) --no-print-directory -j2 -O coverage proofs-then-mutants
+	@$(MAKE) --no-print-directory -j3 -O coverage proofs-then-mutants synth
 
 proofs-then-mutants:
 	@$(MAKE) --no-print-directory formal
