@@ -147,11 +147,14 @@ Context fetch
 A device-cache miss parks the request and asks the context fetch engine in
 ``sk_ctx`` for the entry, one two-beat read at ``DT_BASE`` + 32 × RID. A
 fetch for a RID already being fetched merges into the same buffer. There are
-four buffers, one AXI ID each. A buffer's read address is formed when the
-buffer is taken, from the ``DT_BASE`` of that cycle for a device entry or the
-PASID table pointer for a PASID entry, so the read issue only selects a
-stored address. The engine checks the entry and fills the
-device cache, and each waiting slot replays through the pipeline carrying
+four buffers, one AXI ID each. The RID is checked against ``DT_SIZE`` and
+the read address formed when the buffer is taken, from the ``DT_BASE`` and
+``DT_SIZE`` that ``sk_ctx`` sees in that cycle, which come from the same
+register stage. A RID out of range completes the buffer at once with
+RID_RANGE and presents no read. A PASID-table read is one beat at
+PT_PTR × 4096 + 16 × PASID, formed the same way, so the read issue only
+selects a stored address and beat count. The engine checks the entry and
+fills the device cache, and each waiting slot replays through the pipeline carrying
 the buffer number, so the replay cannot miss the device cache again and a
 TLB hit still answers it. When no buffer is free the slot waits for one and
 replays as a plain lookup. A buffer is freed when no slot waits on it or
@@ -203,18 +206,22 @@ completed while the slot waited is seen.
 ``sk_req_walker`` keeps the owner RID of each walker, and one bit per slot and
 walker that is set when the walker's owner is the slot's RID. A walker's bits
 are written for every slot when it gets an owner, and a slot's bits for every
-walker when the slot is taken. Which walkers share an owner is kept in
-registers beside the owners, and updated from compares of the registered
-reservation and start RIDs, so no compare waits on a selected owner.
-``sk_ptw`` sends which walkers are reserved or walking (``walker_held``).
-From these, the walkers of each owner are counted over the eight walkers,
-and the capped marks of the next cycle are registered, one per slot. At most
-two RIDs can hold four of eight walkers, and two such RIDs hold every
-walker between them, so a slot's bit for walker 0 tells them apart. The
-waiting slots that are not capped are eligible. When every waiting slot is capped, they are all eligible
-if one RID is capped and none if two are. The eligible slots then go to a
-64-way oldest-first select, the same as the parking select, so the cycle of
-the choice holds only registered marks.
+walker when the slot is taken, compared with the owners as they are after
+the reservation and start of that cycle. Which walkers share an owner is
+kept in registers beside the owners. A reservation and a start can reach
+the owners in the same cycle, on different walkers, and both are put in.
+The pairs they change are taken from compares of the registered reservation
+and start RIDs with the other owners and with each other, so no compare
+waits on a selected owner. ``sk_ptw`` sends which walkers it holds
+(``walker_held``). From these, the walkers of each owner are counted over
+the eight walkers, with the reservation and start of the cycle put in, and
+the capped marks of the next cycle are registered, one per slot. At most two
+RIDs can hold four of eight walkers, and two such RIDs hold every walker
+between them, so a slot's bit for walker 0 tells them apart. The waiting
+slots that are not capped are eligible. When every waiting slot is capped,
+they are all eligible if they are of one RID and none if they are of two.
+The eligible slots then go to a 64-way oldest-first select, the same as the
+parking select, so the cycle of the choice holds only registered marks.
 
 The marks are registered at the end of each cycle from three inputs: the
 owner registers with the reservation and the start of the cycle before put
@@ -792,7 +799,7 @@ Walk channels
      - ``sk_ptw`` to ``sk_req``
      - One bit per walker, from its state register. High in every state
        but free, including the hold of the result until the IOTLB fill
-       passes. ``sk_req`` registers it before use.
+       passes. In ``sk_req`` it feeds only the registered marks.
    * - ``wf_valid``, ``wf_walker``
      - ``sk_ptw`` to ``sk_req``
      - Pulse in every cycle in which ``ww_any`` is high, a walker is free and

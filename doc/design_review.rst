@@ -19,7 +19,12 @@ changed for them. It found D3, showed that the channel table's merge rule
 read as if a device-entry miss could join a PASID-entry fetch or a fetch
 that had ended with an error, which the design already excluded and the
 table now states, and found nothing in the handshakes or in the
-withdrawal of fills.
+withdrawal of fills. A fifth review took the fetch address formed when a
+buffer is taken and the walker marks rebuilt for the full-size synthesis
+(same-owner registers, and walker 0 telling two capped RIDs apart). It
+found D4 to D7, where the plan left out what the design does, and a
+sequential equivalence run of the rebuilt walker against the one before it
+found D8.
 
 .. list-table::
    :header-rows: 1
@@ -315,3 +320,54 @@ withdrawal of fills.
        ``DT_BASE_HI``. A move that changes the size writes the smaller size
        first and the new size last.
      - race ``dt_base_halves``, unit ``csr``
+   * - later D4
+     - RID A holds walkers 0 to 2 and RID B walkers 4 to 6. Walker 3, last
+       owned by RID C, is reserved for a slot of A in cycle R. In R+1 the
+       count reads the same-owner registers without that reservation, so A
+       counts three, and in R+2 walker 7 is reserved for A's next slot while
+       a slot of B waits. A holds five walkers.
+     - high
+     - The count of each cycle takes the same-owner pairs with that cycle's
+       reservation and start put in, from compares of their registered RIDs
+       with the other owners. The plan now says so.
+     - race ``walker_rid_limit``, ``walker_two_rids_capped`` and
+       ``walker_contention_random``, assertions ``a_capped_exact`` and
+       ``a_walker_limit``
+   * - later D5
+     - A start for RID A on walker 0, last owned by RID C, reaches the
+       owners in the cycle in which a request of C takes slot s. The slot's
+       bits compared with the old owner mark s as owning walker 0, so s is
+       capped through a walker that C does not hold, and the slots of A and
+       C read as one RID. A fifth walker goes to A while C waits.
+     - high
+     - A slot taken in a cycle is compared with the owners as they are after
+       that cycle's reservation and start. The plan now says so.
+     - as D4
+   * - later D6
+     - A start for a new miss and a reservation for a waiting slot reach the
+       owners in the same cycle on two walkers. A design that puts in one
+       of them per cycle undercounts a RID, which can then take a fifth
+       walker.
+     - high
+     - Both are put in, and the pair of the two walkers is the compare of
+       the two registered RIDs. The plan now says so.
+     - as D4
+   * - later D7
+     - The table moves from 256 to 1,024 entries. A miss of RID 700 takes a
+       buffer while the old base and size are seen, and a design that checks
+       the range when the read issues reads beyond the old table.
+     - high
+     - The range is checked against the ``DT_SIZE`` of the cycle the buffer
+       is taken, which comes from the same register stage as ``DT_BASE``, and
+       a RID out of range presents no read. The plan now says so.
+     - unit ``ctx`` (``table_move``), race ``dt_base_halves``
+   * - later D8
+     - A reservation and a start name the same walker in one cycle. The
+       owner takes the start's RID, but the walker's bits were set for the
+       slots of both RIDs, so a slot of the reservation's RID reads as a
+       second capped RID and a free walker is withheld. ``sk_ptw`` never
+       reserves a walker that is being started, so no test reaches it.
+     - low
+     - The walker's bits follow the start, as the owner does, and an
+       assertion holds ``sk_ptw`` to never naming one walker twice.
+     - assertion ``a_start_rsv_apart`` in every test

@@ -315,6 +315,10 @@ module sk_req_walker_sva (
   a_owner_once :
   assert property (wf_valid |=> !(start_valid && !walker_held[start_walker]));
 
+  // and never name the same walker
+  a_start_rsv_apart :
+  assert property (!(wf_valid && start_valid && wf_walker == start_walker));
+
   // no requester is given a walker past its fourth while another one waits
   a_walker_limit :
   assert property (!over_limit);

@@ -157,8 +157,8 @@ module sk_req_walker (
       if (alloc_valid && alloc_slot == s[`SK_SLOT_W-1:0]) begin
         match_next[s] = alloc_match;
       end else begin
-        match_next[s] = (match_reg[s] & ~pend_here_reg & ~start_here_reg) |
-            (pend_here_reg & {W{pend_match[s]}}) | (start_here_reg & {W{start_match[s]}});
+        match_next[s] = (match_reg[s] & kept) | (pend_only & {W{pend_match[s]}}) |
+            (start_here_reg & {W{start_match[s]}});
       end
     end
   end
