@@ -32,9 +32,12 @@ module sk_ctx_sva (
 
   // outputs quiet in reset
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |->
-      !(cm_ack_valid || cd_valid || cbuf_avail || pc_rsp_valid || inv_done || m_ar_valid));
-  // pc_req_ready may be high in reset, where no walker asks
+  assert property (@(posedge clk) !rst_n |-> !(pc_rsp_valid || inv_done || m_ar_valid));
+  // the miss acknowledge and done follow their registers, which are clear
+  // from the second cycle of reset. cbuf_avail and pc_req_ready may be high
+  // in reset, where no miss comes and no walker asks
+  a_reset_miss_clear :
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !(cm_ack_valid || cd_valid));
 
   // miss acknowledge
   a_ack_follows_miss :

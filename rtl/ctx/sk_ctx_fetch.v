@@ -205,7 +205,10 @@ module sk_ctx_fetch (
   wire [COUNT_W-1:0] inflight = {{(COUNT_W - 2) {1'b0}}, pc_inflight};
   wire               cm_room = (free_count > inflight);
 
-  assign cbuf_avail = rst_n && cm_room;
+  // the miss handshake with the request unit is not gated with rst_n, which
+  // would carry the reset port through both units. its valids are clear from
+  // the second cycle of reset, and no miss comes in reset
+  assign cbuf_avail = cm_room;
   assign pc_room    = (free_count >= inflight + 2'd2);
 
   // read beats
@@ -433,12 +436,12 @@ module sk_ctx_fetch (
     cd_buf_reg     <= beat_buf;
   end
 
-  assign cm_ack_valid  = rst_n && ack_valid_reg;
+  assign cm_ack_valid  = ack_valid_reg;
   assign cm_ack_slot   = ack_slot_reg;
   assign cm_ack_accept = ack_accept_reg;
   assign cm_ack_buf    = ack_buf_reg;
   assign cm_ack_done   = ack_done_reg;
-  assign cd_valid      = rst_n && cd_valid_reg;
+  assign cd_valid      = cd_valid_reg;
   assign cd_buf        = cd_buf_reg;
 
   // fill history
