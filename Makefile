@@ -146,7 +146,8 @@ pnr:
 	$(foreach block,$(BUILT),$(if $(PNR_TOP_$(block)),$(call pnr_block,$(block),$(BUILD)/pnr/$(TOP_$(block)),$(PNR_UNITS_$(block)));))
 	$(if $(strip $(UNITS)$(BUILT)),python3 syn/pnr_report.py --build $(BUILD)/pnr \
 	  $(foreach block,$(BUILT),--gate $(TOP_$(block)) $(GATE_TEST_$(block))) \
-	  $(foreach block,$(BUILT),$(if $(PNR_TOP_$(block)),--whole $(TOP_$(block)))) $(UNITS))
+	  $(foreach block,$(BUILT),$(if $(PNR_TOP_$(block)),--whole $(TOP_$(block)))) \
+	  $(or $(UNITS),$(foreach block,$(BUILT),$(PNR_UNITS_$(block)))))
 
 # protocol models of each block, model/NAME.m
 MODELS_iommu := invalidation pipeline
