@@ -24,7 +24,7 @@ buffer is taken and the walker marks rebuilt for the full-size synthesis
 (same-owner registers, and walker 0 telling two capped RIDs apart). It
 found D4 to D7, where the plan left out what the design does, and a
 sequential equivalence run of the rebuilt walker against the one before it
-found D8.
+found D8. D9 was found when the block was timed whole again.
 
 .. list-table::
    :header-rows: 1
@@ -371,3 +371,14 @@ found D8.
      - The walker's bits follow the start, as the owner does, and an
        assertion holds ``sk_ptw`` to never naming one walker twice.
      - assertion ``a_start_rsv_apart`` in every test
+   * - later D9
+     - Timed whole from its unit layouts, the block misses 2.5 ns by
+       160.1 ps from ``rst_n``, which the context unit's miss acknowledge,
+       fetch done and buffer-available flag carried into the slot state of
+       the request unit.
+     - high
+     - These three no longer pass through a gate with ``rst_n``. The
+       acknowledge and done follow registers clear from the second cycle of
+       reset, and the flag may be high in reset, where no miss comes.
+     - ``make pnr``, the block timed whole, assertion
+       ``a_reset_miss_clear``, unit ``ctx``

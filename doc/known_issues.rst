@@ -18,21 +18,25 @@ Targets missed
   walkers per requester were both aimed at this target, and no further
   attempt is made in this release.
 
-- The full-size synthesis (``make synth``) shows -134.5 ps of setup slack on
-  58 endpoints before repair, with ideal clocks and wires by fan-out alone,
-  from the walker start register to ``first_reg`` of ``sk_req_walker``
-  (depth 35). The synthesizer's layout estimate of the same run meets 2.5 ns
-  with 38 ps to spare, the routed layout of ``sk_req`` meets it with 20.7 ps
-  and the block timed whole from its unit layouts with 16.6 ps
-  (``make pnr``). The same synthesis gives figures tens of picoseconds apart
-  from run to run.
+- The block timed whole from its unit layouts misses 2.5 ns at the slow
+  corner by 149.3 ps (``make pnr``), on the walker reservation, where
+  ``ww_any`` from a slot's state in ``sk_req`` passes through ``wf_valid`` of
+  ``sk_ptw`` back into the slot registers of ``sk_req`` in one cycle. About
+  34 hold buffers, some 1.2 ns at the slow corner, sit on that path,
+  because each unit's layout pads every input that arrives 50 ps after the
+  edge against its own clock tree (265 ps deep in ``sk_req``), although the
+  path starts in ``sk_req``'s own tree. The logic alone leaves about 1 ns
+  to spare. Every unit meets the clock in its own layout, and the hold
+  checks of the block timed whole pass (+47.9 ps at WC, +8.8 ps at BC).
+  Closing it needs a clock tree balanced above the units and input hold
+  budgets that count the source unit's tree, or a registered reservation
+  handshake. Two layouts were tried, and no further attempt is made in this
+  release.
 
-- ``.ci/run`` (``make ci``) took 62 minutes from a clean checkout on eight
-  cores, past the hour aimed at, with both built blocks, and for about half
-  of that time another coverage run shared the machine. The coverage run's
-  Verilator tests take about 45 to 50 minutes of it, and running the proofs
-  and mutants beside it saved little. Fewer or shorter coverage runs of the
-  long system tests would be needed to bring it under the hour.
+- ``.ci/run`` (``make ci``) took 1,817 s from a clean checkout on eight
+  cores, 17 s past the half hour aimed at, with both built blocks. The
+  coverage run's Verilator tests take 1,529 s of it, and the proofs, the
+  mutants and the full-size synthesis run beside them.
 
 Failing tests
 -------------
@@ -50,9 +54,12 @@ Weaknesses
   another miss is answered WAIT, in the cycle after a reservation or in the
   cycle after a start of its own RID. It waits and replays instead, so a
   burst of misses from one RID starts at most two walks directly.
-- The per-slot capped marks of the walker limit tell apart at most two
-  capped RIDs, which holds because eight walkers give at most two RIDs four
-  each.
+- The walker limit tells two capped RIDs apart by the owner of walker 0,
+  which holds only for eight walkers or fewer (``SK_WALKERS``), because then
+  two RIDs at four walkers each hold every walker. It also rests on the
+  match bits of waiting slots following the walker owners exactly, which
+  the assertion ``a_capped_exact`` checks in every test and no proof at
+  full size shows.
 - The walk cache keeps the domain and stage of each of its 256 entries in
   flops for the clear by domain, which adds about 4,400 registers to
   ``sk_ptw``.

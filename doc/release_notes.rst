@@ -1,6 +1,61 @@
 Release notes
 =============
 
+Release 1.3
+-----------
+
+Release 1.3 mends the full-size synthesis timing of the IOMMU and adds no
+feature. Both blocks keep their ports and registers, and the remapper's RTL
+is that of release 1.2.
+
+IOMMU changes:
+
+- The context fetch forms each buffer's read address when the buffer is
+  taken, so the read issue only selects a stored address.
+- The walker limit keeps which walkers share an owner in registers beside
+  the owners, registers the walkers of the last reservation and start
+  decoded, and tells two capped RIDs apart by each slot's match bit for
+  walker 0.
+- When a start and a reservation name the same walker, its match bits
+  follow the start, as its owner does. ``sk_ptw`` never does this, and the
+  assertion ``a_start_rsv_apart`` checks it in every test.
+- The miss acknowledge, fetch done and buffer-available flag of the
+  context unit no longer take ``rst_n`` through a gate, which carried the
+  reset port into the request unit's slot state.
+- The free-slot pick of the request entry and the first-hit pick of the
+  micro-TLB form the lowest set bit in log depth, with the new library
+  module ``sk_lowest_one``.
+- ``make synth`` fails when a block's worst setup slack is below its floor,
+  which is zero, and ``make ci`` runs it.
+- The race test ``walker_two_rids_capped`` and the cover point
+  ``cp_walker_two_capped`` reach two capped RIDs waiting with no other slot
+  waiting.
+
+The release passed:
+
+- ``make synth``: the IOMMU with no negative slack, +103.3 ps with wires by
+  fan-out and +5 ps by the layout estimate, at 307,963 cells, and the
+  remapper with +90.7 ps and +33 ps at 95,784 cells.
+- ``make ci`` from a clean checkout with an empty home folder, in
+  ``.ci/run``: lint, 175 test runs (103 of the IOMMU, of which
+  ``fault_isolation_hostile`` fails as a listed known issue, and 72 of the
+  remapper), elaboration, the full-size synthesis of both blocks, coverage
+  (IOMMU 99.9% of lines and 99.8% of branches, remapper 99.6% and 99.5%,
+  every cover point hit), every proof and the 60 mutant rows (56 killed, 1
+  proved equivalent, 3 waived), in 30 minutes on eight cores.
+- ``make pnr BLOCK=iommu``: every unit routed with no router DRC violation,
+  no negative setup or hold slack at either corner and every equivalence
+  proved, no negative hold slack in the block timed whole (+47.9 ps at WC,
+  +8.8 ps at BC), and the block's netlist passing its top-level test and a
+  reset from an unknown start.
+
+The block timed whole from its unit layouts misses the clock by 149.3 ps at
+the slow corner, on the walker reservation between ``sk_req`` and
+``sk_ptw``, and the fault-isolation target with 48-read hostile tables is
+still missed. ``make model`` and the remapper's
+layout were not run again, because no protocol model and none of the
+remapper's RTL changed.
+
 Release 1.2
 -----------
 

@@ -63,9 +63,6 @@ Weaknesses
   than four handles in one set, but other handle patterns can, and then
   their lookups miss. The specification allows any caching, so this costs
   throughput and never correctness.
-- ``make synth`` meets 2.5 ns with 5.9 ps to spare with wires by fan-out, on
-  the miss join of ``u_cache``, and with 13 ps by the layout estimate. The
-  routed ``sk_irm_cache`` meets it with 33.9 ps (``make pnr BLOCK=irm``).
 - The completion bound of the interface is derived from the design and
   checked in every test, but not proved. It is loose, because its term *K*
   grows with the interrupt's own lifetime. The scoreboard checks it only for
