@@ -18,21 +18,6 @@ Targets missed
   walkers per requester were both aimed at this target, and no further
   attempt is made in this release.
 
-- The block timed whole from its unit layouts misses 2.5 ns at the slow
-  corner by 149.3 ps (``make pnr``), on the walker reservation, where
-  ``ww_any`` from a slot's state in ``sk_req`` passes through ``wf_valid`` of
-  ``sk_ptw`` back into the slot registers of ``sk_req`` in one cycle. About
-  34 hold buffers, some 1.2 ns at the slow corner, sit on that path,
-  because each unit's layout pads every input that arrives 50 ps after the
-  edge against its own clock tree (265 ps deep in ``sk_req``), although the
-  path starts in ``sk_req``'s own tree. The logic alone leaves about 1 ns
-  to spare. Every unit meets the clock in its own layout, and the hold
-  checks of the block timed whole pass (+47.9 ps at WC, +8.8 ps at BC).
-  Closing it needs a clock tree balanced above the units and input hold
-  budgets that count the source unit's tree, or a registered reservation
-  handshake. Two layouts were tried, and no further attempt is made in this
-  release.
-
 - ``.ci/run`` (``make ci``) took 1,817 s from a clean checkout on eight
   cores, 17 s past the half hour aimed at, with both built blocks. The
   coverage run's Verilator tests take 1,529 s of it, and the proofs, the
@@ -129,7 +114,9 @@ Checks
   clock port. Each unit is laid out with 50 ps of minimum input delay on
   every port, so its inputs carry hold buffers that a path from another
   unit would not need, and these buffers count against setup when the block
-  is timed whole.
+  is timed whole. Only the inputs of the walker reservation (``ww_any`` of
+  ``sk_ptw``, ``wf_valid`` and ``wf_walker`` of ``sk_req``) are given a
+  200 ps minimum instead.
 - ``make test`` runs the RAMs through their behavioural wrappers. The macro
   configuration (``SK_ASAP7_MACROS``) runs only in the gate-level runs of
   ``make pnr``, with the testbench's macro models in ``dv/gate``, because the

@@ -25,6 +25,10 @@ IOMMU changes:
 - The free-slot pick of the request entry and the first-hit pick of the
   micro-TLB form the lowest set bit in log depth, with the new library
   module ``sk_lowest_one``.
+- The layout gives the unit inputs of the walker reservation, which runs
+  from ``sk_req`` through ``sk_ptw`` back into ``sk_req`` in one cycle, a
+  hold minimum of 200 ps instead of 50 ps, so the unit layouts no longer
+  pad it with hold buffers.
 - ``make synth`` fails when a block's worst setup slack is below its floor,
   which is zero, and ``make ci`` runs it.
 - The race test ``walker_two_rids_capped`` and the cover point
@@ -45,14 +49,11 @@ The release passed:
   proved equivalent, 3 waived), in 30 minutes on eight cores.
 - ``make pnr BLOCK=iommu``: every unit routed with no router DRC violation,
   no negative setup or hold slack at either corner and every equivalence
-  proved, no negative hold slack in the block timed whole (+47.9 ps at WC,
-  +8.8 ps at BC), and the block's netlist passing its top-level test and a
-  reset from an unknown start.
+  proved, the block timed whole from its unit layouts with no negative
+  slack (+41.0 ps setup at WC, +8.8 ps hold at BC), and the block's netlist
+  passing its top-level test and a reset from an unknown start.
 
-The block timed whole from its unit layouts misses the clock by 149.3 ps at
-the slow corner, on the walker reservation between ``sk_req`` and
-``sk_ptw``, and the fault-isolation target with 48-read hostile tables is
-still missed. ``make model`` and the remapper's
+The fault-isolation target with 48-read hostile tables is still missed. ``make model`` and the remapper's
 layout were not run again, because no protocol model and none of the
 remapper's RTL changed.
 
