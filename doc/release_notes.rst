@@ -46,16 +46,16 @@ The release passed:
   remapper), elaboration, the full-size synthesis of both blocks, coverage
   (IOMMU 99.9% of lines and 99.8% of branches, remapper 99.6% and 99.5%,
   every cover point hit), every proof and the 60 mutant rows (56 killed, 1
-  proved equivalent, 3 waived), in 30 minutes on eight cores.
+  proved equivalent, 3 waived), in 1,817 s on eight cores.
 - ``make pnr BLOCK=iommu``: every unit routed with no router DRC violation,
   no negative setup or hold slack at either corner and every equivalence
   proved, the block timed whole from its unit layouts with no negative
   slack (+41.0 ps setup at WC, +8.8 ps hold at BC), and the block's netlist
   passing its top-level test and a reset from an unknown start.
 
-The fault-isolation target with 48-read hostile tables is still missed. ``make model`` and the remapper's
-layout were not run again, because no protocol model and none of the
-remapper's RTL changed.
+The fault-isolation target with 48-read hostile tables is still missed.
+``make model`` and the remapper's layout were not run again, because no
+protocol model and none of the remapper's RTL changed.
 
 Release 1.2
 -----------
