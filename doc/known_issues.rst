@@ -18,11 +18,6 @@ Targets missed
   walkers per requester were both aimed at this target, and no further
   attempt is made in this release.
 
-- ``.ci/run`` (``make ci``) took 1,817 s from a clean checkout on eight
-  cores, 17 s past the half hour aimed at, with both built blocks. The
-  coverage run's Verilator tests take 1,529 s of it, and the proofs, the
-  mutants and the full-size synthesis run beside them.
-
 Failing tests
 -------------
 

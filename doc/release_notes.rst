@@ -46,7 +46,7 @@ The release passed:
   remapper), elaboration, the full-size synthesis of both blocks, coverage
   (IOMMU 99.9% of lines and 99.8% of branches, remapper 99.6% and 99.5%,
   every cover point hit), every proof and the 60 mutant rows (56 killed, 1
-  proved equivalent, 3 waived), in 1,817 s on eight cores.
+  proved equivalent, 3 waived), in 1,653 s on eight cores.
 - ``make pnr BLOCK=iommu``: every unit routed with no router DRC violation,
   no negative setup or hold slack at either corner and every equivalence
   proved, the block timed whole from its unit layouts with no negative
