@@ -363,15 +363,7 @@ task automatic test_walker_two_rids_capped();
         read_page(16'(r), 0, 0, 64'(2 * step++) * 64'h1000);
       end
     wait_responses();
-    foreach (serials[i])
-      if (!records[serials[i]].answered || records[serials[i]].status)
-        fail($sformatf(
-             "round %0d: request %0d answered %0d status %0d",
-             round,
-             serials[i],
-             records[serials[i]].answered,
-             records[serials[i]].status
-             ));
+    expect_answered_ok(serials, $sformatf("round %0d", round));
     wait_idle();
   end
   mem_latency_min = 50;
@@ -390,14 +382,7 @@ task automatic walker_rsv_other_traffic(int first_rid, int step);
       read_page(16'(r), 0, 0, 64'(2 * (step + 4 * r + n)) * 64'h1000);
     end
   wait_responses();
-  foreach (serials[i])
-    if (!records[serials[i]].answered || records[serials[i]].status)
-      fail($sformatf(
-           "request %0d of another RID after the reserved replays: answered %0d status %0d",
-           serials[i],
-           records[serials[i]].answered,
-           records[serials[i]].status
-           ));
+  expect_answered_ok(serials, "another RID after the reserved replays");
 endtask
 
 task automatic test_walker_reserved_release();

@@ -201,6 +201,19 @@ task automatic wait_answered(int serial, int limit = 100000);
   end
 endtask
 
+// every request of the list answered, with status 0
+task automatic expect_answered_ok(int serials[$], string what);
+  foreach (serials[i])
+    if (!records[serials[i]].answered || records[serials[i]].status)
+      fail($sformatf(
+           "%s: request %0d answered %0d status %0d",
+           what,
+           serials[i],
+           records[serials[i]].answered,
+           records[serials[i]].status
+           ));
+endtask
+
 // reads of walker or context ids after a cycle, optionally of one line
 function automatic int reads_since(longint since, int id_low, int id_high, bit [51:0] address = '1);
   int count;
