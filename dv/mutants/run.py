@@ -2,12 +2,14 @@
 """Apply each mutant of the table to a copy of the tree and run its test.
 
 Usage: run.py [UNIT ...] [ID ...] [block=BLOCK ...] [test=KIND:NAME]. Without
-units, ids or blocks every row runs, and a row belongs to the block of its
-file; test= runs the selected rows against another test instead. These are
-deliberate test bugs: each is applied to a copy in the build folder, never to
-rtl/.
+units, ids or blocks every row runs, and a row belongs to the block its unit
+names (irm_ or atc_, else the IOMMU); test= runs the selected rows against
+another test instead. These are deliberate test bugs: each is applied to a
+copy in the build folder, never to rtl/.
 A build error or a wall-clock time-out is recorded as such and is no kill. A
 survivor with an equivalence proof in equiv/ counts only if the proof passes.
+A row listed in waived.tsv may survive or fail to build, and at most two rows
+of a block may be listed there; the run fails otherwise.
 """
 import concurrent.futures
 import os
@@ -25,13 +27,22 @@ BUILD = os.path.abspath(os.environ.get("BUILD", "build"))
 WAIVED = "dv/mutants/waived.tsv"
 EQUIV = "dv/mutants/equiv"
 TIMEOUT = 600
+# a fault that makes elaboration run away must not starve the rows beside it
+MEMORY = 6 << 30
 
 
-def block_of(path):
+MAX_WAIVED = 2
+
+
+def block_of(row):
     for block in ("irm", "atc"):
-        if path.startswith(f"rtl/{block}/"):
+        if row["unit"].startswith(f"{block}_"):
             return block
     return "iommu"
+
+
+def has_proof(ident):
+    return any(os.path.exists(os.path.join(EQUIV, f"mutant{ident}.{kind}")) for kind in ["eqy", "sby"])
 
 
 def rows(units):
@@ -57,12 +68,7 @@ def run(row):
     lines = open(path).read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        # the line may have moved since the draw: take the copy of its text
-        # nearest to where it was drawn
-        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if not matches:
-            return row, "line gone"
-        index = min(matches, key=lambda i: (abs(i - index), i))
+        return row, "line moved"
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     open(path, "w").write("\n".join(lines))
@@ -73,13 +79,14 @@ def run(row):
     log = os.path.join(work, "test.log")
     try:
         with open(log, "w") as out:
-            rc = subprocess.call(make_command(kind, name, seed) + [f"BUILD={work}/build"], cwd=work,
+            command = ["prlimit", f"--as={MEMORY}", "--"] + make_command(kind, name, seed)
+            rc = subprocess.call(command + [f"BUILD={work}/build"], cwd=work,
                                  stdout=out, stderr=subprocess.STDOUT, timeout=TIMEOUT)
     except subprocess.TimeoutExpired:
         return row, "time-out"
     text = open(log).read()
     if passed(rc, text, name):
-        if os.path.exists(os.path.join(EQUIV, f"mutant{row['id']}.eqy")):
+        if has_proof(row["id"]):
             try:
                 with open(os.path.join(work, "proof.log"), "w") as out:
                     rc = subprocess.call([sys.executable, os.path.join(EQUIV, "prove.py"), row["id"]],
@@ -108,7 +115,7 @@ def main():
     if os.path.exists(WAIVED):
         waived = {l.split("\t")[0] for l in open(WAIVED) if l.strip() and not l.startswith("id\t")}
     selected = [r for r in rows(units) if (not only or r["id"] in only)
-                and block_of(r["file"]) in blocks]
+                and block_of(r) in blocks]
     for row in selected:
         if override:
             row["test"] = override[0]
@@ -117,25 +124,35 @@ def main():
         return 1
 
     # a block without rows has not been drawn yet, which fails the run
-    counts = {}
     bad = 0
-    if not units and not only:
-        for block in blocks:
-            if not any(block_of(r["file"]) == block for r in selected):
-                print(f"mutants: no rows of {block} in {TABLE}")
-                bad += 1
+    every = list(rows([]))
+    for block in blocks:
+        if not units and not only and not any(block_of(r) == block for r in selected):
+            print(f"mutants: no rows of {block} in {TABLE}")
+            bad += 1
+        listed = sorted((r["id"] for r in every if block_of(r) == block and r["id"] in waived), key=int)
+        if len(listed) > MAX_WAIVED:
+            print(f"mutants: {block} has {len(listed)} waived rows ({', '.join(listed)}), "
+                  f"more than {MAX_WAIVED}")
+            bad += 1
+    counts = {block: {} for block in blocks}
     with concurrent.futures.ThreadPoolExecutor(os.cpu_count() or 2) as pool:
         for row, result in pool.map(run, selected):
-            counts[result] = counts.get(result, 0) + 1
             note = ""
-            if result == "survived" and row["id"] in waived:
+            if result in ["survived", "build error"] and row["id"] in waived:
                 note = " (waived)"
             elif result not in ["killed", "proved equivalent"]:
                 bad += 1
+            tally = counts[block_of(row)]
+            tally[result + note] = tally.get(result + note, 0) + 1
             print(f"mutant {row['id']:>3} {row['unit']:4} {row['file']}:{row['line']} {result}{note}")
-    print("mutants: " + ", ".join(f"{n} {k}" for k, n in sorted(counts.items())))
+    for block in blocks:
+        tally = counts[block]
+        total = sum(tally.values())
+        if not total and (units or only):
+            continue
+        print(f"mutants {block}: {total} rows: " + ", ".join(f"{n} {k}" for k, n in sorted(tally.items())))
     return 1 if bad else 0
-
 
 if __name__ == "__main__":
     sys.exit(main())
