@@ -84,8 +84,6 @@ Checks
   containment is not one), and proves its 845-cycle walk bound only with
   memory answering within 3 cycles. At full size these properties run as
   assertions in every test.
-- Mutant 25 survives and is waived, because the field it changes is never
-  read before it is written. Its equivalence is argued, not proved.
 - The proof of the ATS invalidation trackers checks the quarantine length
   in cycles only for ``ATS_TIMEOUT`` up to 4,095 (``make formal``, task
   ``quarantine_cycles``), where the solver did not finish within 15 minutes
