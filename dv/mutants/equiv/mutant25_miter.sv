@@ -7,46 +7,46 @@ module mutant25_miter (
     input logic                      clk,
     input logic                      rst_n,
     input logic                      wr_valid,
-    input logic     [`SK_SLOT_W-1:0] wr_slot,
+    input logic [    `SK_SLOT_W-1:0] wr_slot,
     input logic                      wr_rsv_valid,
-    input logic   [`SK_WALKER_W-1:0] wr_rsv_walker,
+    input logic [  `SK_WALKER_W-1:0] wr_rsv_walker,
     input logic                      wr_rsv_release,
-    input logic      [`SK_RID_W-1:0] wr_rid,
-    input logic      [`SK_DOM_W-1:0] wr_domain,
-    input logic     [`SK_MODE_W-1:0] wr_mode,
-    input logic    [`SK_PASID_W-1:0] wr_pasid,
-    input logic      [`SK_VPN_W-1:0] wr_vpn,
-    input logic      [`SK_PPN_W-1:0] wr_s2_root,
-    input logic    [`SK_DEPTH_W-1:0] wr_s2_depth,
-    input logic      [`SK_PPN_W-1:0] wr_pt_ptr,
+    input logic [     `SK_RID_W-1:0] wr_rid,
+    input logic [     `SK_DOM_W-1:0] wr_domain,
+    input logic [    `SK_MODE_W-1:0] wr_mode,
+    input logic [   `SK_PASID_W-1:0] wr_pasid,
+    input logic [     `SK_VPN_W-1:0] wr_vpn,
+    input logic [     `SK_PPN_W-1:0] wr_s2_root,
+    input logic [   `SK_DEPTH_W-1:0] wr_s2_depth,
+    input logic [     `SK_PPN_W-1:0] wr_pt_ptr,
     input logic                      wr_stale,
     input logic                      wr_start_ok,
     input logic                      wr_start_ok_extra,
     input logic                      ww_any,
     input logic                      fl_ready,
     input logic                      fp_valid,
-    input logic   [`SK_WALKER_W-1:0] fp_walker,
+    input logic [  `SK_WALKER_W-1:0] fp_walker,
     input logic                      pc_req_ready,
     input logic                      pc_rsp_valid,
-    input logic   [`SK_WALKER_W-1:0] pc_rsp_walker,
-    input logic       [`SK_ST_W-1:0] pc_rsp_status,
-    input logic   [`SK_REASON_W-1:0] pc_rsp_reason,
-    input logic      [`SK_PPN_W-1:0] pc_rsp_root,
-    input logic    [`SK_DEPTH_W-1:0] pc_rsp_depth,
+    input logic [  `SK_WALKER_W-1:0] pc_rsp_walker,
+    input logic [      `SK_ST_W-1:0] pc_rsp_status,
+    input logic [  `SK_REASON_W-1:0] pc_rsp_reason,
+    input logic [     `SK_PPN_W-1:0] pc_rsp_root,
+    input logic [   `SK_DEPTH_W-1:0] pc_rsp_depth,
     input logic                      pc_rsp_root_spa_valid,
-    input logic      [`SK_PPN_W-1:0] pc_rsp_root_spa,
+    input logic [     `SK_PPN_W-1:0] pc_rsp_root_spa,
     input logic                      inv_valid,
-    input logic      [`SK_INV_W-1:0] inv_type,
-    input logic      [`SK_RID_W-1:0] inv_rid,
-    input logic      [`SK_DOM_W-1:0] inv_domain,
+    input logic [     `SK_INV_W-1:0] inv_type,
+    input logic [     `SK_RID_W-1:0] inv_rid,
+    input logic [     `SK_DOM_W-1:0] inv_domain,
     input logic                      inv_stage2,
     input logic                      m_ar_ready,
     input logic                      mr_valid,
-    input logic   [`SK_AXI_ID_W-1:0] mr_id,
+    input logic [  `SK_AXI_ID_W-1:0] mr_id,
     input logic [`SK_AXI_DATA_W-1:0] mr_data,
-    input logic                [1:0] mr_resp,
+    input logic [               1:0] mr_resp,
     input logic                      mr_last,
-    input logic   [`SK_REASON_W-1:0] cfg_contain_thresh
+    input logic [  `SK_REASON_W-1:0] cfg_contain_thresh
 );
 
   localparam N = `SK_WALKERS;
@@ -57,112 +57,112 @@ module mutant25_miter (
   localparam [3:0] READ_WAIT = 4'd7;
 
   localparam [`SK_PG_W-1:0] IDX_MASK = {
-      {(`SK_PG_W - `SK_PG_IDX_HI - 1) {1'b0}}, {`SK_PTW_IDX_W{1'b1}}, {`SK_PG_IDX_LO{1'b0}}
+    {(`SK_PG_W - `SK_PG_IDX_HI - 1) {1'b0}}, {`SK_PTW_IDX_W{1'b1}}, {`SK_PG_IDX_LO{1'b0}}
   };
 
   logic                      gold_wa_valid;
-  logic     [`SK_SLOT_W-1:0] gold_wa_slot;
-  logic     [`SK_WACK_W-1:0] gold_wa_kind;
-  logic   [`SK_WALKER_W-1:0] gold_wa_walker;
-  logic       [`SK_ST_W-1:0] gold_wa_status;
-  logic   [`SK_REASON_W-1:0] gold_wa_reason;
-  logic      [`SK_PPN_W-1:0] gold_wa_ppn;
-  logic     [`SK_SIZE_W-1:0] gold_wa_size;
+  logic [    `SK_SLOT_W-1:0] gold_wa_slot;
+  logic [    `SK_WACK_W-1:0] gold_wa_kind;
+  logic [  `SK_WALKER_W-1:0] gold_wa_walker;
+  logic [      `SK_ST_W-1:0] gold_wa_status;
+  logic [  `SK_REASON_W-1:0] gold_wa_reason;
+  logic [     `SK_PPN_W-1:0] gold_wa_ppn;
+  logic [    `SK_SIZE_W-1:0] gold_wa_size;
   logic                      gold_wa_r;
   logic                      gold_wa_w;
-  logic    [`SK_WALKERS-1:0] gold_walker_held;
+  logic [   `SK_WALKERS-1:0] gold_walker_held;
   logic                      gold_wf_valid;
-  logic   [`SK_WALKER_W-1:0] gold_wf_walker;
+  logic [  `SK_WALKER_W-1:0] gold_wf_walker;
   logic                      gold_dl_valid;
-  logic   [`SK_WALKER_W-1:0] gold_dl_walker;
-  logic       [`SK_ST_W-1:0] gold_dl_status;
-  logic   [`SK_REASON_W-1:0] gold_dl_reason;
-  logic      [`SK_PPN_W-1:0] gold_dl_ppn;
-  logic     [`SK_SIZE_W-1:0] gold_dl_size;
+  logic [  `SK_WALKER_W-1:0] gold_dl_walker;
+  logic [      `SK_ST_W-1:0] gold_dl_status;
+  logic [  `SK_REASON_W-1:0] gold_dl_reason;
+  logic [     `SK_PPN_W-1:0] gold_dl_ppn;
+  logic [    `SK_SIZE_W-1:0] gold_dl_size;
   logic                      gold_dl_r;
   logic                      gold_dl_w;
   logic                      gold_dl_rewait_others;
-  logic      [`SK_RID_W-1:0] gold_dl_rid;
+  logic [     `SK_RID_W-1:0] gold_dl_rid;
   logic                      gold_fl_valid;
-  logic   [`SK_WALKER_W-1:0] gold_fl_walker;
-  logic      [`SK_DOM_W-1:0] gold_fl_domain;
-  logic    [`SK_PASID_W-1:0] gold_fl_pasid;
+  logic [  `SK_WALKER_W-1:0] gold_fl_walker;
+  logic [     `SK_DOM_W-1:0] gold_fl_domain;
+  logic [   `SK_PASID_W-1:0] gold_fl_pasid;
   logic                      gold_fl_s1;
   logic                      gold_fl_s2;
-  logic      [`SK_VPN_W-1:0] gold_fl_vpn;
-  logic     [`SK_SIZE_W-1:0] gold_fl_size;
-  logic      [`SK_PPN_W-1:0] gold_fl_ppn;
+  logic [     `SK_VPN_W-1:0] gold_fl_vpn;
+  logic [    `SK_SIZE_W-1:0] gold_fl_size;
+  logic [     `SK_PPN_W-1:0] gold_fl_ppn;
   logic                      gold_fl_r;
   logic                      gold_fl_w;
   logic                      gold_pc_req_valid;
-  logic   [`SK_WALKER_W-1:0] gold_pc_req_walker;
-  logic      [`SK_RID_W-1:0] gold_pc_req_rid;
-  logic      [`SK_DOM_W-1:0] gold_pc_req_domain;
-  logic    [`SK_PASID_W-1:0] gold_pc_req_pasid;
-  logic      [`SK_PPN_W-1:0] gold_pc_req_pt_ptr;
+  logic [  `SK_WALKER_W-1:0] gold_pc_req_walker;
+  logic [     `SK_RID_W-1:0] gold_pc_req_rid;
+  logic [     `SK_DOM_W-1:0] gold_pc_req_domain;
+  logic [   `SK_PASID_W-1:0] gold_pc_req_pasid;
+  logic [     `SK_PPN_W-1:0] gold_pc_req_pt_ptr;
   logic                      gold_pc_upd_valid;
-  logic      [`SK_RID_W-1:0] gold_pc_upd_rid;
-  logic    [`SK_PASID_W-1:0] gold_pc_upd_pasid;
-  logic      [`SK_PPN_W-1:0] gold_pc_upd_root_spa;
+  logic [     `SK_RID_W-1:0] gold_pc_upd_rid;
+  logic [   `SK_PASID_W-1:0] gold_pc_upd_pasid;
+  logic [     `SK_PPN_W-1:0] gold_pc_upd_root_spa;
   logic                      gold_inv_done;
   logic                      gold_m_ar_valid;
-  logic   [`SK_AXI_ID_W-1:0] gold_m_ar_id;
+  logic [  `SK_AXI_ID_W-1:0] gold_m_ar_id;
   logic [`SK_AXI_ADDR_W-1:0] gold_m_ar_addr;
-  logic                [1:0] gold_m_ar_len;
+  logic [               1:0] gold_m_ar_len;
   logic                      gold_st_contain_valid;
-  logic      [`SK_RID_W-1:0] gold_st_contain_rid;
+  logic [     `SK_RID_W-1:0] gold_st_contain_rid;
 
   logic                      gate_wa_valid;
-  logic     [`SK_SLOT_W-1:0] gate_wa_slot;
-  logic     [`SK_WACK_W-1:0] gate_wa_kind;
-  logic   [`SK_WALKER_W-1:0] gate_wa_walker;
-  logic       [`SK_ST_W-1:0] gate_wa_status;
-  logic   [`SK_REASON_W-1:0] gate_wa_reason;
-  logic      [`SK_PPN_W-1:0] gate_wa_ppn;
-  logic     [`SK_SIZE_W-1:0] gate_wa_size;
+  logic [    `SK_SLOT_W-1:0] gate_wa_slot;
+  logic [    `SK_WACK_W-1:0] gate_wa_kind;
+  logic [  `SK_WALKER_W-1:0] gate_wa_walker;
+  logic [      `SK_ST_W-1:0] gate_wa_status;
+  logic [  `SK_REASON_W-1:0] gate_wa_reason;
+  logic [     `SK_PPN_W-1:0] gate_wa_ppn;
+  logic [    `SK_SIZE_W-1:0] gate_wa_size;
   logic                      gate_wa_r;
   logic                      gate_wa_w;
-  logic    [`SK_WALKERS-1:0] gate_walker_held;
+  logic [   `SK_WALKERS-1:0] gate_walker_held;
   logic                      gate_wf_valid;
-  logic   [`SK_WALKER_W-1:0] gate_wf_walker;
+  logic [  `SK_WALKER_W-1:0] gate_wf_walker;
   logic                      gate_dl_valid;
-  logic   [`SK_WALKER_W-1:0] gate_dl_walker;
-  logic       [`SK_ST_W-1:0] gate_dl_status;
-  logic   [`SK_REASON_W-1:0] gate_dl_reason;
-  logic      [`SK_PPN_W-1:0] gate_dl_ppn;
-  logic     [`SK_SIZE_W-1:0] gate_dl_size;
+  logic [  `SK_WALKER_W-1:0] gate_dl_walker;
+  logic [      `SK_ST_W-1:0] gate_dl_status;
+  logic [  `SK_REASON_W-1:0] gate_dl_reason;
+  logic [     `SK_PPN_W-1:0] gate_dl_ppn;
+  logic [    `SK_SIZE_W-1:0] gate_dl_size;
   logic                      gate_dl_r;
   logic                      gate_dl_w;
   logic                      gate_dl_rewait_others;
-  logic      [`SK_RID_W-1:0] gate_dl_rid;
+  logic [     `SK_RID_W-1:0] gate_dl_rid;
   logic                      gate_fl_valid;
-  logic   [`SK_WALKER_W-1:0] gate_fl_walker;
-  logic      [`SK_DOM_W-1:0] gate_fl_domain;
-  logic    [`SK_PASID_W-1:0] gate_fl_pasid;
+  logic [  `SK_WALKER_W-1:0] gate_fl_walker;
+  logic [     `SK_DOM_W-1:0] gate_fl_domain;
+  logic [   `SK_PASID_W-1:0] gate_fl_pasid;
   logic                      gate_fl_s1;
   logic                      gate_fl_s2;
-  logic      [`SK_VPN_W-1:0] gate_fl_vpn;
-  logic     [`SK_SIZE_W-1:0] gate_fl_size;
-  logic      [`SK_PPN_W-1:0] gate_fl_ppn;
+  logic [     `SK_VPN_W-1:0] gate_fl_vpn;
+  logic [    `SK_SIZE_W-1:0] gate_fl_size;
+  logic [     `SK_PPN_W-1:0] gate_fl_ppn;
   logic                      gate_fl_r;
   logic                      gate_fl_w;
   logic                      gate_pc_req_valid;
-  logic   [`SK_WALKER_W-1:0] gate_pc_req_walker;
-  logic      [`SK_RID_W-1:0] gate_pc_req_rid;
-  logic      [`SK_DOM_W-1:0] gate_pc_req_domain;
-  logic    [`SK_PASID_W-1:0] gate_pc_req_pasid;
-  logic      [`SK_PPN_W-1:0] gate_pc_req_pt_ptr;
+  logic [  `SK_WALKER_W-1:0] gate_pc_req_walker;
+  logic [     `SK_RID_W-1:0] gate_pc_req_rid;
+  logic [     `SK_DOM_W-1:0] gate_pc_req_domain;
+  logic [   `SK_PASID_W-1:0] gate_pc_req_pasid;
+  logic [     `SK_PPN_W-1:0] gate_pc_req_pt_ptr;
   logic                      gate_pc_upd_valid;
-  logic      [`SK_RID_W-1:0] gate_pc_upd_rid;
-  logic    [`SK_PASID_W-1:0] gate_pc_upd_pasid;
-  logic      [`SK_PPN_W-1:0] gate_pc_upd_root_spa;
+  logic [     `SK_RID_W-1:0] gate_pc_upd_rid;
+  logic [   `SK_PASID_W-1:0] gate_pc_upd_pasid;
+  logic [     `SK_PPN_W-1:0] gate_pc_upd_root_spa;
   logic                      gate_inv_done;
   logic                      gate_m_ar_valid;
-  logic   [`SK_AXI_ID_W-1:0] gate_m_ar_id;
+  logic [  `SK_AXI_ID_W-1:0] gate_m_ar_id;
   logic [`SK_AXI_ADDR_W-1:0] gate_m_ar_addr;
-  logic                [1:0] gate_m_ar_len;
+  logic [               1:0] gate_m_ar_len;
   logic                      gate_st_contain_valid;
-  logic      [`SK_RID_W-1:0] gate_st_contain_rid;
+  logic [     `SK_RID_W-1:0] gate_st_contain_rid;
 
   sk_ptw gold (
       .clk                  (clk),
@@ -370,97 +370,185 @@ module mutant25_miter (
 
   // unit registers outside the walkers and the engine
   wire top_same =
-      `SAME(run_reg) &&
-      `SAME(r6_valid_reg) &&
-      `SAME(r6_slot_reg) &&
-      `SAME(r6_kind_reg) &&
-      `SAME(r6_walker_reg) &&
-      `SAME(r6_rsv_reg) &&
-      `SAME(r6_rsv_walker_reg) &&
-      `SAME(r6_join_own_reg) &&
-      `SAME(r6_rid_reg) &&
-      `SAME(r6_domain_reg) &&
-      `SAME(r6_mode_reg) &&
-      `SAME(r6_pasid_reg) &&
-      `SAME(r6_vpn_reg) &&
-      `SAME(r6_s2_root_reg) &&
-      `SAME(r6_s2_depth_reg) &&
-      `SAME(r6_pt_ptr_reg) &&
-      `SAME(r6_stale_reg) &&
-      `SAME(r6_res_reg) &&
-      `SAME(rel6_valid_reg) &&
-      `SAME(rel6_rid_reg) &&
-      `SAME(dl_valid_reg) &&
-      `SAME(dl_rewait_reg) &&
-      `SAME(wf_last_reg) &&
-      `SAME(pc_valid_reg) &&
-      `SAME(pc_walker_reg) &&
-      `SAME(pc_rid_reg) &&
-      `SAME(pc_domain_reg) &&
-      `SAME(pc_pasid_reg) &&
-      `SAME(pc_ptr_reg) &&
-      `SAME(ar_valid_reg) &&
-      `SAME(ar_walker_reg) &&
-      `SAME(ar_addr_reg) &&
-      `SAME(dl_walker_reg) &&
-      `SAME(dl_res_reg) &&
-      `SAME(dl_rid_reg) &&
-      `SAME(fl_valid_reg) &&
-      `SAME(fl_walker_reg) &&
-      `SAME(fl_domain_reg) &&
-      `SAME(fl_pasid_reg) &&
-      `SAME(fl_s1_reg) &&
-      `SAME(fl_s2_reg) &&
-      `SAME(fl_vpn_reg) &&
-      `SAME(fl_size_reg) &&
-      `SAME(fl_ppn_reg) &&
-      `SAME(fl_r_reg) &&
-      `SAME(fl_w_reg) &&
-      `SAME(inv_finished_reg) &&
-      `SAME(inv_done_reg) &&
-      `SAME(u_pc_arb.mask_reg) &&
-      `SAME(u_ar_arb.mask_reg) &&
-      `SAME(u_dl_arb.mask_reg) &&
-      `SAME(u_fl_arb.mask_reg);
+  `SAME(run_reg)
+  &&
+  `SAME(r6_valid_reg)
+  &&
+  `SAME(r6_slot_reg)
+  &&
+  `SAME(r6_kind_reg)
+  &&
+  `SAME(r6_walker_reg)
+  &&
+  `SAME(r6_rsv_reg)
+  &&
+  `SAME(r6_rsv_walker_reg)
+  &&
+  `SAME(r6_join_own_reg)
+  &&
+  `SAME(r6_rid_reg)
+  &&
+  `SAME(r6_domain_reg)
+  &&
+  `SAME(r6_mode_reg)
+  &&
+  `SAME(r6_pasid_reg)
+  &&
+  `SAME(r6_vpn_reg)
+  &&
+  `SAME(r6_s2_root_reg)
+  &&
+  `SAME(r6_s2_depth_reg)
+  &&
+  `SAME(r6_pt_ptr_reg)
+  &&
+  `SAME(r6_stale_reg)
+  &&
+  `SAME(r6_res_reg)
+  &&
+  `SAME(rel6_valid_reg)
+  &&
+  `SAME(rel6_rid_reg)
+  &&
+  `SAME(dl_valid_reg)
+  &&
+  `SAME(dl_rewait_reg)
+  &&
+  `SAME(wf_last_reg)
+  &&
+  `SAME(pc_valid_reg)
+  &&
+  `SAME(pc_walker_reg)
+  &&
+  `SAME(pc_rid_reg)
+  &&
+  `SAME(pc_domain_reg)
+  &&
+  `SAME(pc_pasid_reg)
+  &&
+  `SAME(pc_ptr_reg)
+  &&
+  `SAME(ar_valid_reg)
+  &&
+  `SAME(ar_walker_reg)
+  &&
+  `SAME(ar_addr_reg)
+  &&
+  `SAME(dl_walker_reg)
+  &&
+  `SAME(dl_res_reg)
+  &&
+  `SAME(dl_rid_reg)
+  &&
+  `SAME(fl_valid_reg)
+  &&
+  `SAME(fl_walker_reg)
+  &&
+  `SAME(fl_domain_reg)
+  &&
+  `SAME(fl_pasid_reg)
+  &&
+  `SAME(fl_s1_reg)
+  &&
+  `SAME(fl_s2_reg)
+  &&
+  `SAME(fl_vpn_reg)
+  &&
+  `SAME(fl_size_reg)
+  &&
+  `SAME(fl_ppn_reg)
+  &&
+  `SAME(fl_r_reg)
+  &&
+  `SAME(fl_w_reg)
+  &&
+  `SAME(inv_finished_reg)
+  &&
+  `SAME(inv_done_reg)
+  &&
+  `SAME(u_pc_arb.mask_reg)
+  &&
+  `SAME(u_ar_arb.mask_reg)
+  &&
+  `SAME(u_dl_arb.mask_reg)
+  &&
+  `SAME(u_fl_arb.mask_reg)
+  ;
 
   // engine registers other than the step records
   wire engine_same =
-      `SAME(u_engine.u_arb.mask_reg) &&
-      `SAME(u_engine.e1_valid_reg) &&
-      `SAME(u_engine.e1_walker_reg) &&
-      `SAME(u_engine.e1_mode_reg) &&
-      `SAME(u_engine.e1_domain_reg) &&
-      `SAME(u_engine.e1_pasid_reg) &&
-      `SAME(u_engine.e1_vpn_reg) &&
-      `SAME(u_engine.e1_rid_reg) &&
-      `SAME(u_engine.e1_s2_root_reg) &&
-      `SAME(u_engine.e1_s1_root_reg) &&
-      `SAME(u_engine.e1_entry_reg) &&
-      `SAME(u_engine.e1_resp_reg) &&
-      `SAME(u_engine.e1_stale_reg) &&
-      `SAME(u_engine.e1_ia_reg) &&
-      `SAME(u_engine.e1_depth_reg) &&
-      `SAME(u_engine.e1_table_job_reg) &&
-      `SAME(u_engine.e2_walker_reg) &&
-      `SAME(u_engine.e2_probe_reg) &&
-      `SAME(u_engine.e2_tag_reg) &&
-      `SAME(u_engine.e2_hit_pg_reg) &&
-      `SAME(u_engine.e2_next_reg) &&
-      `SAME(u_engine.e2_res_reg) &&
-      `SAME(u_engine.e2_stale_reg) &&
-      `SAME(u_engine.e2_fill_reg) &&
-      `SAME(u_engine.e2_fill_idx_reg) &&
-      `SAME(u_engine.e2_fill_tag_reg) &&
-      `SAME(u_engine.e2_fill_ppn_reg) &&
-      `SAME(u_engine.e2_fill_r_reg) &&
-      `SAME(u_engine.e2_fill_w_reg) &&
-      `SAME(u_engine.e2_upd_reg) &&
-      `SAME(u_engine.e2_rid_reg) &&
-      `SAME(u_engine.e2_pasid_reg) &&
-      `SAME(u_engine.upd_valid_reg) &&
-      `SAME(u_engine.upd_rid_reg) &&
-      `SAME(u_engine.upd_pasid_reg) &&
-      `SAME(u_engine.upd_spa_reg);
+  `SAME(u_engine.u_arb.mask_reg)
+  &&
+  `SAME(u_engine.e1_valid_reg)
+  &&
+  `SAME(u_engine.e1_walker_reg)
+  &&
+  `SAME(u_engine.e1_mode_reg)
+  &&
+  `SAME(u_engine.e1_domain_reg)
+  &&
+  `SAME(u_engine.e1_pasid_reg)
+  &&
+  `SAME(u_engine.e1_vpn_reg)
+  &&
+  `SAME(u_engine.e1_rid_reg)
+  &&
+  `SAME(u_engine.e1_s2_root_reg)
+  &&
+  `SAME(u_engine.e1_s1_root_reg)
+  &&
+  `SAME(u_engine.e1_entry_reg)
+  &&
+  `SAME(u_engine.e1_resp_reg)
+  &&
+  `SAME(u_engine.e1_stale_reg)
+  &&
+  `SAME(u_engine.e1_ia_reg)
+  &&
+  `SAME(u_engine.e1_depth_reg)
+  &&
+  `SAME(u_engine.e1_table_job_reg)
+  &&
+  `SAME(u_engine.e2_walker_reg)
+  &&
+  `SAME(u_engine.e2_probe_reg)
+  &&
+  `SAME(u_engine.e2_tag_reg)
+  &&
+  `SAME(u_engine.e2_hit_pg_reg)
+  &&
+  `SAME(u_engine.e2_next_reg)
+  &&
+  `SAME(u_engine.e2_res_reg)
+  &&
+  `SAME(u_engine.e2_stale_reg)
+  &&
+  `SAME(u_engine.e2_fill_reg)
+  &&
+  `SAME(u_engine.e2_fill_idx_reg)
+  &&
+  `SAME(u_engine.e2_fill_tag_reg)
+  &&
+  `SAME(u_engine.e2_fill_ppn_reg)
+  &&
+  `SAME(u_engine.e2_fill_r_reg)
+  &&
+  `SAME(u_engine.e2_fill_w_reg)
+  &&
+  `SAME(u_engine.e2_upd_reg)
+  &&
+  `SAME(u_engine.e2_rid_reg)
+  &&
+  `SAME(u_engine.e2_pasid_reg)
+  &&
+  `SAME(u_engine.upd_valid_reg)
+  &&
+  `SAME(u_engine.upd_rid_reg)
+  &&
+  `SAME(u_engine.upd_pasid_reg)
+  &&
+  `SAME(u_engine.upd_spa_reg)
+  ;
 
   wire [`SK_PG_W-1:0] e1_diff = gold.u_engine.e1_pg_reg ^ gate.u_engine.e1_pg_reg;
   wire [`SK_PG_W-1:0] e2_diff = gold.u_engine.e2_pg_reg ^ gate.u_engine.e2_pg_reg;
@@ -477,37 +565,66 @@ module mutant25_miter (
 
   // inputs of the walk cache and the containment unit
   wire wc_inputs_same =
-      `SAME(u_engine.u_wcache.probe_en) &&
-      `SAME(u_engine.u_wcache.probe_idx) &&
-      `SAME(u_engine.u_wcache.probe_tag) &&
-      `SAME(u_engine.u_wcache.fill_en) &&
-      `SAME(u_engine.u_wcache.fill_idx) &&
-      `SAME(u_engine.u_wcache.fill_tag) &&
-      `SAME(u_engine.u_wcache.fill_domain) &&
-      `SAME(u_engine.u_wcache.fill_stage) &&
-      `SAME(u_engine.u_wcache.fill_ppn) &&
-      `SAME(u_engine.u_wcache.fill_r) &&
-      `SAME(u_engine.u_wcache.fill_w) &&
-      `SAME(u_engine.u_wcache.hold) &&
-      `SAME(u_engine.u_wcache.clear_req) &&
-      `SAME(u_engine.u_wcache.clear_domain) &&
-      `SAME(u_engine.u_wcache.clear_stage2);
+  `SAME(u_engine.u_wcache.probe_en)
+  &&
+  `SAME(u_engine.u_wcache.probe_idx)
+  &&
+  `SAME(u_engine.u_wcache.probe_tag)
+  &&
+  `SAME(u_engine.u_wcache.fill_en)
+  &&
+  `SAME(u_engine.u_wcache.fill_idx)
+  &&
+  `SAME(u_engine.u_wcache.fill_tag)
+  &&
+  `SAME(u_engine.u_wcache.fill_domain)
+  &&
+  `SAME(u_engine.u_wcache.fill_stage)
+  &&
+  `SAME(u_engine.u_wcache.fill_ppn)
+  &&
+  `SAME(u_engine.u_wcache.fill_r)
+  &&
+  `SAME(u_engine.u_wcache.fill_w)
+  &&
+  `SAME(u_engine.u_wcache.hold)
+  &&
+  `SAME(u_engine.u_wcache.clear_req)
+  &&
+  `SAME(u_engine.u_wcache.clear_domain)
+  &&
+  `SAME(u_engine.u_wcache.clear_stage2)
+  ;
 
   wire contain_inputs_same =
-      `SAME(u_contain.rd_en) &&
-      `SAME(u_contain.rd_rid) &&
-      `SAME(u_contain.ev_a_valid) &&
-      `SAME(u_contain.ev_a_rid) &&
-      `SAME(u_contain.ev_a_inc) &&
-      `SAME(u_contain.ev_a_dec) &&
-      `SAME(u_contain.ev_b_valid) &&
-      `SAME(u_contain.ev_b_rid) &&
-      `SAME(u_contain.ev_b_slots) &&
-      `SAME(u_contain.ev_b_fault) &&
-      `SAME(u_contain.ev_b_ok) &&
-      `SAME(u_contain.clr_req) &&
-      `SAME(u_contain.clr_rid) &&
-      `SAME(u_contain.cfg_thresh);
+  `SAME(u_contain.rd_en)
+  &&
+  `SAME(u_contain.rd_rid)
+  &&
+  `SAME(u_contain.ev_a_valid)
+  &&
+  `SAME(u_contain.ev_a_rid)
+  &&
+  `SAME(u_contain.ev_a_inc)
+  &&
+  `SAME(u_contain.ev_a_dec)
+  &&
+  `SAME(u_contain.ev_b_valid)
+  &&
+  `SAME(u_contain.ev_b_rid)
+  &&
+  `SAME(u_contain.ev_b_slots)
+  &&
+  `SAME(u_contain.ev_b_fault)
+  &&
+  `SAME(u_contain.ev_b_ok)
+  &&
+  `SAME(u_contain.clr_req)
+  &&
+  `SAME(u_contain.clr_rid)
+  &&
+  `SAME(u_contain.cfg_thresh)
+  ;
 
   // equal inputs in every earlier cycle, so the real units hold equal state
   logic wc_history_same = 1'b1;
@@ -522,16 +639,31 @@ module mutant25_miter (
   // cycle (probe_tag, rd_en and clr_req), every other answer on state alone
   always @(*) begin
     if (wc_history_same) begin
-      assume (`SAME(u_engine.u_wcache.free_ppn) && `SAME(u_engine.u_wcache.free_r) &&
-          `SAME(u_engine.u_wcache.free_w) && `SAME(u_engine.u_wcache.free_ack));
+      assume (
+      `SAME(u_engine.u_wcache.free_ppn)
+      &&
+      `SAME(u_engine.u_wcache.free_r)
+      &&
+      `SAME(u_engine.u_wcache.free_w)
+      &&
+      `SAME(u_engine.u_wcache.free_ack)
+      );
     end
     if (wc_history_same && `SAME(u_engine.u_wcache.probe_tag)) begin
       assume (`SAME(u_engine.u_wcache.free_hit));
     end
     if (contain_history_same) begin
-      assume (`SAME(u_contain.free_contained) && `SAME(u_contain.free_cut) &&
-          `SAME(u_contain.free_cut_rid) && `SAME(u_contain.free_st) &&
-          `SAME(u_contain.free_st_rid));
+      assume (
+      `SAME(u_contain.free_contained)
+      &&
+      `SAME(u_contain.free_cut)
+      &&
+      `SAME(u_contain.free_cut_rid)
+      &&
+      `SAME(u_contain.free_st)
+      &&
+      `SAME(u_contain.free_st_rid)
+      );
     end
     if (contain_history_same && `SAME(u_contain.rd_en)) begin
       assume (`SAME(u_contain.free_stolen));
@@ -618,26 +750,46 @@ module mutant25_miter (
   generate
     for (g = 0; g < N; g = g + 1) begin : g_walker
       wire same =
-          `SAME(g_walker[g].u_walker.state_reg) &&
-          `SAME(g_walker[g].u_walker.fill_reg) &&
-          `SAME(g_walker[g].u_walker.rid_reg) &&
-          `SAME(g_walker[g].u_walker.domain_reg) &&
-          `SAME(g_walker[g].u_walker.mode_reg) &&
-          `SAME(g_walker[g].u_walker.pasid_reg) &&
-          `SAME(g_walker[g].u_walker.vpn_reg) &&
-          `SAME(g_walker[g].u_walker.s2_root_reg) &&
-          `SAME(g_walker[g].u_walker.s2_depth_reg) &&
-          `SAME(g_walker[g].u_walker.pt_ptr_reg) &&
-          `SAME(g_walker[g].u_walker.s1_root_reg) &&
-          `SAME(g_walker[g].u_walker.s1_depth_reg) &&
-          `SAME(g_walker[g].u_walker.stale_reg) &&
-          `SAME(g_walker[g].u_walker.cut_reg) &&
-          `SAME(g_walker[g].u_walker.cut_done_reg) &&
-          `SAME(g_walker[g].u_walker.entry_reg) &&
-          `SAME(g_walker[g].u_walker.resp_reg) &&
-          `SAME(g_walker[g].u_walker.res_reg) &&
-          `SAME(g_walker[g].u_walker.own_reg) &&
-          `SAME(g_walker[g].u_walker.reads_reg);
+      `SAME(g_walker[g].u_walker.state_reg)
+      &&
+      `SAME(g_walker[g].u_walker.fill_reg)
+      &&
+      `SAME(g_walker[g].u_walker.rid_reg)
+      &&
+      `SAME(g_walker[g].u_walker.domain_reg)
+      &&
+      `SAME(g_walker[g].u_walker.mode_reg)
+      &&
+      `SAME(g_walker[g].u_walker.pasid_reg)
+      &&
+      `SAME(g_walker[g].u_walker.vpn_reg)
+      &&
+      `SAME(g_walker[g].u_walker.s2_root_reg)
+      &&
+      `SAME(g_walker[g].u_walker.s2_depth_reg)
+      &&
+      `SAME(g_walker[g].u_walker.pt_ptr_reg)
+      &&
+      `SAME(g_walker[g].u_walker.s1_root_reg)
+      &&
+      `SAME(g_walker[g].u_walker.s1_depth_reg)
+      &&
+      `SAME(g_walker[g].u_walker.stale_reg)
+      &&
+      `SAME(g_walker[g].u_walker.cut_reg)
+      &&
+      `SAME(g_walker[g].u_walker.cut_done_reg)
+      &&
+      `SAME(g_walker[g].u_walker.entry_reg)
+      &&
+      `SAME(g_walker[g].u_walker.resp_reg)
+      &&
+      `SAME(g_walker[g].u_walker.res_reg)
+      &&
+      `SAME(g_walker[g].u_walker.own_reg)
+      &&
+      `SAME(g_walker[g].u_walker.reads_reg)
+      ;
 
       wire [3:0] state = gold.g_walker[g].u_walker.state_reg;
       wire [`SK_PG_W-1:0] pg = gold.g_walker[g].u_walker.pg_reg;
