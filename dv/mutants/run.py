@@ -27,11 +27,9 @@ BUILD = os.path.abspath(os.environ.get("BUILD", "build"))
 WAIVED = "dv/mutants/waived.tsv"
 EQUIV = "dv/mutants/equiv"
 TIMEOUT = 600
+MAX_WAIVED = 2
 # a fault that makes elaboration run away must not starve the rows beside it
 MEMORY = 6 << 30
-
-
-MAX_WAIVED = 2
 
 
 def block_of(row):
