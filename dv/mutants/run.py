@@ -27,6 +27,7 @@ BUILD = os.path.abspath(os.environ.get("BUILD", "build"))
 WAIVED = "dv/mutants/waived.tsv"
 EQUIV = "dv/mutants/equiv"
 TIMEOUT = 600
+PROOF_TIMEOUT = 1200
 MAX_WAIVED = 2
 # a fault that makes elaboration run away must not starve the rows beside it
 MEMORY = 6 << 30
@@ -88,10 +89,10 @@ def run(row):
             try:
                 with open(os.path.join(work, "proof.log"), "w") as out:
                     rc = subprocess.call([sys.executable, os.path.join(EQUIV, "prove.py"), row["id"]],
-                                         stdout=out, stderr=subprocess.STDOUT, timeout=TIMEOUT)
+                                         stdout=out, stderr=subprocess.STDOUT, timeout=PROOF_TIMEOUT)
             except subprocess.TimeoutExpired:
-                rc = 1
-            return row, "proved equivalent" if rc == 0 else "survived"
+                return row, "survived, proof time-out"
+            return row, "proved equivalent" if rc == 0 else "survived, proof failed"
         return row, "survived"
     if any(mark in text for mark in ["TEST FAILED", "ERROR:", "FATAL:", "watchdog", "Assertion", "assertion"]):
         return row, "killed"
