@@ -27,13 +27,6 @@ Weaknesses
 - Mutant row 42 is waived (``make mutants``). Its fault makes the input
   loop of the library encoder count down, so the generate loop never ends
   and elaboration stops at the memory limit, and no test can run it.
-- The equivalence proof of mutant row 34 runs the entry cache alone at 4
-  slots and 2 fetch engines. It assumes the rule of ``sk_irm_msi`` that a
-  fill enters the cache's pipeline in the cycle after its grant, which only
-  the assertions of simulation check, and it compares the result code and
-  the data fields of the cache's output channels only while their valid is
-  set. That their consumers ignore these fields otherwise was read in the
-  RTL, not proved.
 - A dropped fault of a posted interrupt cannot be told from a merge at the
   ports, so the random tests never let one interrupt be able both to post
   and to fault. An interrupt that the block lost would be taken as merged
