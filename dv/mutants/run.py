@@ -153,5 +153,6 @@ def main():
         print(f"mutants {block}: {total} rows: " + ", ".join(f"{n} {k}" for k, n in sorted(tally.items())))
     return 1 if bad else 0
 
+
 if __name__ == "__main__":
     sys.exit(main())
