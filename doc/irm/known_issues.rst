@@ -27,6 +27,10 @@ Weaknesses
 - Mutant row 42 is waived (``make mutants``). Its fault makes the input
   loop of the library encoder count down, so the generate loop never ends
   and elaboration stops at the memory limit, and no test can run it.
+- Mutant row 34 is proved equivalent (``make mutants``) at 4 slots, 2 fetch
+  engines, 2 posting engines and 6 buffer entries with the released cache,
+  not at the released sizes, because there the induction did not finish
+  within ten minutes.
 - A dropped fault of a posted interrupt cannot be told from a merge at the
   ports, so the random tests never let one interrupt be able both to post
   and to fault. An interrupt that the block lost would be taken as merged
