@@ -15,8 +15,14 @@ Targets missed
   first walks end, and it is contained about 9,100 cycles in. After
   containment the loss is 3.0%. The one-read and two-read runs lose 2.3% and
   3.1%. Containment kept in one RAM bit per RID and the limit of four
-  walkers per requester were both aimed at this target, and no further
-  attempt is made in this release.
+  walkers per requester serve this target, and the onset before containment
+  is what remains of the miss.
+
+Not run
+-------
+
+- The layout (``make pnr``) and the protocol models (``make model``) run
+  outside CI.
 
 Failing tests
 -------------
@@ -75,8 +81,8 @@ Weaknesses
 Checks
 ------
 
-- The proofs of ``sk_req`` (4 slots, 8 tags, 2 requesters) and ``sk_ptw``
-  (2 walkers) show safety at small sizes (``make formal``). That every
+- The proofs of ``sk_req`` (4 slots, 8 tags, 2 requesters, 2 walkers) and
+  ``sk_ptw`` (2 walkers) show safety at small sizes (``make formal``). That every
   accepted tag is answered depends on the other units answering and is
   checked only in simulation. The walker proof replaces the walk cache and
   containment with free models, assumes that RIDs of one domain share a
@@ -86,9 +92,19 @@ Checks
   assertions in every test.
 - The proof of the ATS invalidation trackers checks the quarantine length
   in cycles only for ``ATS_TIMEOUT`` up to 4,095 (``make formal``, task
-  ``quarantine_cycles``), where the solver did not finish within 15 minutes
-  for every timeout. For every timeout it proves the tick count and the
+  ``quarantine_cycles``), because a proof for every timeout did not end
+  within 15 minutes. For every timeout it proves the tick count and the
   tick period, from which the bounds follow.
+- The library proofs (``make formal``) run the round-robin arbiter at 4 and
+  5 requesters and the FIFO at depths 3 and 4. ``sk_ptw`` uses the arbiter
+  at 8 requesters, where simulation checks it.
+- The protocol models (``make model``) run at the small sizes given in the
+  architecture's Protocol models section.
+- Line coverage (``make coverage``) counts Verilator's line points, which
+  leave out continuous assignments.
+- The 65-RID run of ``throughput_all_hit`` is reported and not checked
+  against a limit, and ``walker_contention_random`` skips and counts the
+  limit windows that the ports cannot settle.
 - The assertion ``a_reset_quiet`` of the request-unit checker sits under the
   checker's ``disable iff (!rst_n)`` and so checks nothing. The port
   handshakes in reset are checked by the top-level checker instead.

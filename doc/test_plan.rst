@@ -5,7 +5,8 @@ The top-level tests drive ``sk_iommu`` through the root-complex model, the
 memory model and the APB driver, and check every response, memory access,
 event record and register against the reference model, which is written from
 the interface specification alone. Each test is named as it is listed in
-``dv/top/tests.txt`` and runs from a fixed seed. Tests build their table
+``dv/top/tests.txt``, ``dv/race/tests.txt`` or ``dv/sys/tests.txt`` and runs
+from the fixed seeds listed there. Tests build their table
 images with the table tasks, and the memory model gives 50 to 300 cycles of
 latency, back-pressure and SLVERR on chosen addresses. Unless a test says
 otherwise, the root complex releases each successful DMA 1 to 300 cycles
@@ -384,9 +385,8 @@ The five corner cases of the requirements are covered as follows:
 Further tests
 -------------
 
-These tests were added to the suites beyond the plan above. Each checks
-exactly one response per request in stream order and runs under a cycle
-watchdog like every other test.
+Each test below checks exactly one response per request in stream order
+and runs under a cycle watchdog like every other test.
 
 .. list-table::
    :header-rows: 1
@@ -394,9 +394,6 @@ watchdog like every other test.
    * - test
      - suite
      - checks
-   * - ``random_s1``, ``random_nested``
-     - top
-     - Random stage-1 and nested tables against the reference model.
    * - ``nested_random_tables``
      - race
      - Nested tables with skips, early exits and different page sizes in the

@@ -29,8 +29,9 @@ Weaknesses
   and elaboration stops at the memory limit, and no test can run it.
 - Mutant row 34 is proved equivalent (``make mutants``) at 4 slots, 2 fetch
   engines, 2 posting engines and 6 buffer entries with the released cache,
-  not at the released sizes, because there the induction did not finish
-  within ten minutes.
+  not at the released sizes. A miter of the cache alone at 32 slots and 8
+  fetch engines did not end within ten minutes, and the whole block was not
+  tried at the released sizes.
 - A dropped fault of a posted interrupt cannot be told from a merge at the
   ports, so the random tests never let one interrupt be able both to post
   and to fault. An interrupt that the block lost would be taken as merged
@@ -94,7 +95,11 @@ Weaknesses
   ``disable iff (!rst_n) a |=> b`` across a reset of one cycle that Verilator
   passes, so the suites hold reset for at least two cycles.
 - The posting model leaves out epochs, the guest's own runs outside
-  notifications, more than one descriptor, completion waits and reset. The
-  invalidation model has one fetch engine, never evicts, runs one completion
-  wait and has no credits, queue depths or fault log. What each checks is in
-  the architecture.
+  notifications, more than one descriptor, completion waits and reset, and
+  takes each compare-and-swap retry loop as one step. The invalidation
+  model has one fetch engine, never evicts, runs one completion wait and has
+  no credits, queue depths, fault log, posting merges, reserved or range
+  faults, or reset. What each checks and its sizes are in the architecture.
+- The library proofs (``make formal``) run the round-robin arbiter at 4 and
+  5 requesters and the FIFO at depths 3 and 4. The posting unit uses the
+  arbiter at 16 engines, where simulation checks it.
