@@ -112,8 +112,8 @@ once the domain is known. Guests that use the same I/O virtual addresses then
 fall in different sets, and because small domain numbers land in the high set
 bits, the neighbouring pages of one guest do not collide with those of the
 next domain. With the plain low bits, 64 domains of eight pages each at one
-address shared 64 sets and missed on nearly every request. Scan steps use the
-same hash. The access check combines the entry's R and W with the device
+address would share 64 sets and miss on nearly every request. Scan steps use
+the same hash. The access check combines the entry's R and W with the device
 entry's R and W and the request's direction. Device permission never enters a
 TLB entry, so requesters of one domain with different permissions share
 entries safely.
@@ -917,20 +917,11 @@ for more than five minutes.
    :header-rows: 1
 
    * - model
-     - states
-     - run time
      - result
    * - ``model/invalidation.m``
-     - 5,202,777
-     - 77 s
      - No error.
    * - ``model/pipeline.m``
-     - 860,039
-     - 91 s
      - No error, all 15 cover points hit.
-
-Run times are those that the verifier reports on two threads, without
-translation and compilation.
 
 Invalidation model
 ~~~~~~~~~~~~~~~~~~
@@ -950,7 +941,7 @@ response that uses the old mapping, a DMA to the old frame that is not
 released before the store, and a TLB entry holding the old mapping are
 errors. The epoch counters must stay within the number of slots.
 
-Writing it fixed the following:
+The design follows these rules, and the model contains them:
 
 - A lookup is stale when it is accepted during a window or is in flight when
   a window opens, and a stale lookup neither fills the micro-TLB nor starts a
@@ -969,12 +960,12 @@ fetches, reset, page sizes and more than one table change.
 The scenario ends in a state where every request is answered and released,
 every walker is idle and the command ring is done. A rule keeps that state
 from counting as a deadlock, and any other state with no enabled rule is one.
-With four requests the search passed ten million states without an error but
-did not finish in five minutes, so the model runs with three. Planted faults,
-one at a time, were caught at that size: no stale mark on walkers when a
-window opens, none on a walker started by a stale lookup, a micro-TLB fill
-that ignores staleness, a completion wait that does not wait for ATS
-invalidations, and a DMA fence that does not wait for releases.
+The model runs with three requests because with four the search does not
+finish within five minutes. At that size it reports an error for each of
+these faults planted alone: no stale mark on walkers when a window opens,
+none on a walker started by a stale lookup, a micro-TLB fill that ignores
+staleness, a completion wait that does not wait for ATS invalidations, and a
+DMA fence that does not wait for releases.
 
 Pipeline model
 ~~~~~~~~~~~~~~
@@ -1036,33 +1027,30 @@ The model checks the following:
 - A freed walker never goes to a newer miss while an older one waits.
 - From every state all requests can be answered, and no state is a deadlock.
 
-Faults planted one at a time in a copy of the model were each caught by one
-of these checks, among them a walker that does not close, a micro-TLB hit
-that is not cancelled, lookups without stale marks, a held fill that is not
-dropped, a result that ignores its stream link, a walker freed a cycle early
-and a freed walker that is not reserved.
+Faults planted one at a time in a copy of the model each fail one of these
+checks, among them a walker that does not close, a micro-TLB hit that is not
+cancelled, lookups without stale marks, a held fill that is not dropped, a
+result that ignores its stream link, a walker freed a cycle early and a freed
+walker that is not reserved.
 
-The model found three faults in the rules as first written, now fixed under
-`Lookup pipeline`_ and `Walks`_:
+The model holds these rules of `Lookup pipeline`_ and `Walks`_, which keep a
+second walk of a page or a hit on rewritten data from happening, and each
+has a test:
 
-- A miss in a walker's closing cycle could neither join nor take the
-  result, so it started a second walk of the page. A walker now gives RESULT
-  from its closing cycle on (test ``miss_in_close_cycle``).
-- A walker that freed in the cycle a miss was answered WAIT went to the next
-  miss, a cycle before the waiting slot could claim it. A miss now starts no
-  walker in a cycle in which another is answered WAIT (test
+- A walker gives RESULT from its closing cycle on, so a miss in that cycle
+  takes the result and does not start a second walk of the page (test
+  ``miss_in_close_cycle``).
+- A miss starts no walker in a cycle in which another miss is answered WAIT,
+  so a walker that frees in that cycle stays for the waiting slot (test
   ``walker_free_at_wait``).
-- Read as "free once the fill is past cycle 3", the hold after delivery let a
-  lookup that entered one cycle ahead of the fill start a second walk. The
-  hold now lasts through the fill's cycle 4 (test ``miss_behind_fill``).
+- A walker keeps its key and result through the cycle in which its fill is
+  in cycle 4, so a lookup that entered one cycle ahead of the fill takes the
+  result and does not start a second walk (test ``miss_behind_fill``).
+- A lookup whose micro-TLB hit entry is rewritten between the compare and
+  the data select loses its hit, so it never returns the new data under the
+  old tag (test ``micro_tlb_rewrite_under_hit``).
 
-Taken literally, the split micro-TLB compare also returned the data of an
-entry rewritten between the compare and the data select, so the rule that
-such a lookup loses its hit was added (test
-``micro_tlb_rewrite_under_hit``).
-
-Writing the model fixed the following, which the rest of this document
-leaves open:
+The model also follows these rules, which the sections above leave open:
 
 - A lookup compares the micro-TLB in cycle 1, selects its data in cycle 3,
   reads the IOTLB RAM in cycle 3 and the IOTLB valid bits in cycle 4. A fill

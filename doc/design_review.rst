@@ -1,30 +1,24 @@
 Sikasso-IOMMU design review
 ===========================
 
-The plan was reviewed before design work by reviewers who had only the
-requirements and the plan, and who worked concrete cases through it. A
-second review of the plan added cases 1 to 5. Every finding below held for
-the plan and is fixed in the architecture and the interface specification,
-except R11, which needed none. Each test is named with its suite (top, race
-or sys under ``dv/``) and described in the test plan. Two later changes got
-the same review: the reversed domain bits of the IOTLB set hash, where none
-of the cases worked (per-domain mapping, range scans, splinters, cost) broke
-it, and the four-walker limit per requester, rows B1 and B2. A third review
-took the walker reservation as rebuilt for B1 and B2, the walk-cache clear
-by domain, the ATS trackers freed at timeout and the guard against
-unexpected memory responses, rows C1 to C10. It found nothing in the
-walk-cache clear. Rows D1 and D2 were found in the released design, and a
-fourth review took the device-entry fetch and the internal handshakes as
-changed for them. It found D3, showed that the channel table's merge rule
-read as if a device-entry miss could join a PASID-entry fetch or a fetch
-that had ended with an error, which the design already excluded and the
-table now states, and found nothing in the handshakes or in the
-withdrawal of fills. A fifth review took the fetch address formed when a
-buffer is taken and the walker marks rebuilt for the full-size synthesis
-(same-owner registers, and walker 0 telling two capped RIDs apart). It
-found D4 to D7, where the plan left out what the design does, and a
-sequential equivalence run of the rebuilt walker against the one before it
-found D8. D9 was found when the block was timed whole again.
+Each row of the table is a case worked through the plan or the design of the
+IOMMU. Every fault found is fixed in the architecture and the interface
+specification, except R11, which needs no fix. A row whose fix begins with
+"No fault" records a reading of the documents that the design excludes, and
+the documents state the rule. Each test is named with its suite (top, race or
+sys under ``dv/``) and described in the test plan.
+
+Rows R1 to R13 and cases 1 to 5 concern the plan. Rows B1 and B2 concern the
+four-walker limit per requester. Rows C1 to C10 concern the walker reservation
+that fixes B1 and B2, the walk-cache clear by domain, the ATS trackers freed
+at timeout and the guard against unexpected memory responses. Rows D1 to D9
+concern the device-entry fetch, the fetch address formed when a buffer is
+taken, the internal handshakes and the walker marks that the full-size
+synthesis needs (same-owner registers, and walker 0 telling two capped RIDs
+apart). No case breaks the walk-cache clear by domain, the withdrawal of
+fills, or the reversed domain bits of the IOTLB set hash (per-domain mapping,
+range scans, splinters, cost). A device-entry miss joins neither a PASID-entry
+fetch nor a fetch that ended with an error, as the channel table states.
 
 .. list-table::
    :header-rows: 1
@@ -179,7 +173,7 @@ found D8. D9 was found when the block was timed whole again.
      - Containment is one bit per RID in a RAM that replacement cannot
        touch, cleared only by invalidate-device-entry and reset.
      - sys ``fault_isolation_hostile`` (48-read faults)
-   * - later B1
+   * - B1
      - Four-walker limit: a walker reserved for a slot counts toward the
        slot's RID only once the walk starts, and the marks of capped slots
        lag by two cycles, so two reservations within about eight cycles give
@@ -191,7 +185,7 @@ found D8. D9 was found when the block was timed whole again.
        is used before it has settled.
      - race ``walker_rid_limit``, ``walker_contention_random``, assertion
        ``a_walker_limit``
-   * - later B2
+   * - B2
      - Four-walker limit: with two RIDs at four walkers each, only one is
        named, so a slot of the other takes a freed walker while a third RID
        waits.
@@ -199,7 +193,7 @@ found D8. D9 was found when the block was timed whole again.
      - Every slot carries its own capped mark, so every RID at its limit is
        passed over.
      - race ``walker_contention_random``, assertion ``a_walker_limit``
-   * - later C1
+   * - C1
      - Walker limit: after a reservation in cycle R, the capped marks used
        in R+2 could be read as built from owner bits written only at the
        end of R+1, which would give a RID a fifth walker while another RID
@@ -209,34 +203,34 @@ found D8. D9 was found when the block was timed whole again.
        already folded in, and a start answered in cycle 6 is counted from
        cycle 8. The architecture states both.
      - unit ``req`` assertion ``a_capped_exact``, race ``walker_rid_limit``
-   * - later C2
+   * - C2
      - A reserved walker whose replay is answered CONTAINED or aborted in
        cycle 3 would never be freed, and eight such replays would leave
        every later miss waiting.
      - low
      - No fault. A replay that makes no walk request releases the walker in
        cycle 5, and the walker unit frees it on any answer but START. The
-       rule is now in the interface specification.
+       interface specification states the rule.
      - race ``walker_reserved_release``, assertions ``a_rsv_answer_ends``
        and ``a_rsv_bounded``
-   * - later C3
+   * - C3
      - The inputs of the walker count were unclear: the hold after delivery,
        and the source of the three-walker mark of a start.
      - low
      - No fault. ``walker_held`` is high in every state but free, and a
-       second set of registered marks flags RIDs at three walkers. Both are
-       now in the architecture.
+       second set of registered marks flags RIDs at three walkers. The
+       architecture states both.
      - assertions ``a_held`` and ``a_start_ok_extra``
-   * - later C4
+   * - C4
      - A read beat on a write ID, or a write response on a read ID, could
        use up the count of a real transfer on that ID and hang the
        completion wait or a walker.
      - high
      - No fault. Every ID has one direction and its own count, so such a
-       response is always dropped. The interface now names the direction in
+       response is always dropped. The interface names the direction in
        each case.
      - unit ``csr``, sys ``axi_unexpected_response``
-   * - later C5
+   * - C5
      - Bursts were counted, not beats, so a beat with rlast missing kept its
        credit and eight of them used up every walker credit. An early rlast
        left the command fetch's reservation stuck.
@@ -247,17 +241,17 @@ found D8. D9 was found when the block was timed whole again.
        its last beat.
      - unit ``csr``, assertions ``a_read_misplaced`` and
        ``a_read_one_burst``
-   * - later C6
+   * - C6
      - The first ATS invalidation after reset seemed to be presented after
        one tick of an eighth of the timeout, so a late completion of an old
        ITag could match it.
      - high
      - No fault. The first invalidation loads the whole effective timeout
        into the shared timer and is presented at least ``ATS_TIMEOUT`` + 3
-       cycles after it reaches the trackers. The architecture is corrected.
+       cycles after it reaches the trackers, as the architecture states.
      - sys ``ats_reset_outstanding``, unit ``cmd`` (reset at a timeout of
        65,536), proof ``sk_cmd_ats`` task ``wait``
-   * - later C7
+   * - C7
      - A completion arriving while a timed-out tracker waits to hand over
        its event could match both the tracker and the quarantine entry.
      - low
@@ -266,7 +260,7 @@ found D8. D9 was found when the block was timed whole again.
        interface states the rule.
      - unit ``cmd``, assertions ``a_timed_out_no_match``, ``a_event_kept``
        and ``a_late_ends_quarantine``
-   * - later C8
+   * - C8
      - ``ATS_TIMEOUT`` = 0 might set the quarantine from the programmed 0
        rather than the effective 1.
      - low
@@ -274,7 +268,7 @@ found D8. D9 was found when the block was timed whole again.
        cycles for 0. The documents say so.
      - proof ``sk_cmd_ats`` assertion ``a_ticks_enough``, race
        ``ats_completion_zero_timeout``
-   * - later C9
+   * - C9
      - After ``ATS_TIMEOUT`` was lowered, up to eight trackers fell due
        together and the last timed out up to 7 cycles late, so a completion
        up to T + 7 cycles after its handshake could still complete it.
@@ -282,14 +276,13 @@ found D8. D9 was found when the block was timed whole again.
      - Every due tracker times out in the same cycle.
      - unit ``cmd`` (eight trackers due together), assertion
        ``a_due_times_out``
-   * - later C10
+   * - C10
      - After ``ATS_TIMEOUT`` was lowered, a new quarantine waited out a
        tick of the old length and lasted longer than 4.125 T + 29 cycles.
-       Found while writing the test of C9.
      - low
      - A lowered timeout cuts the running tick short.
      - unit ``cmd``
-   * - later D1
+   * - D1
      - A miss of RID 20 takes a fetch buffer while ``DT_SIZE`` is 64, and its
        read waits on the memory port. Software moves the table to a new
        ``DT_BASE`` with ``DT_SIZE`` 16. The read is issued at the new base +
@@ -299,18 +292,18 @@ found D8. D9 was found when the block was timed whole again.
      - A fetch buffer takes ``DT_BASE`` with the size check when it is
        allocated and reads at that base.
      - unit ``ctx`` (``table_move``), assertion ``a_dte_read_in_table``
-   * - later D2
+   * - D2
      - Timed whole from its unit layouts, the block misses 2.5 ns by
        688.7 ps from ``rst_n``, which the command unit's invalidation valid
        carried through the request unit into the walkers. The release valid
        of the request unit and the PASID-context ready were two more such
        paths.
      - high
-     - The three internal handshakes no longer pass through a gate with
+     - The three internal handshakes do not pass through a gate with
        ``rst_n``. Their valids follow registers clear from the second cycle
        of reset, and the ready may be high in reset, where no walker asks.
      - ``make pnr``, the block timed whole
-   * - later D3
+   * - D3
      - The device table moves across a 4 GiB boundary. Between the writes of
        ``DT_BASE_LO`` and ``DT_BASE_HI`` a device-entry fetch takes a base
        made of the new low half and the old high half, and a pass-through
@@ -320,7 +313,7 @@ found D8. D9 was found when the block was timed whole again.
        ``DT_BASE_HI``. A move that changes the size writes the smaller size
        first and the new size last.
      - race ``dt_base_halves``, unit ``csr``
-   * - later D4
+   * - D4
      - RID A holds walkers 0 to 2 and RID B walkers 4 to 6. Walker 3, last
        owned by RID C, is reserved for a slot of A in cycle R. In R+1 the
        count reads the same-owner registers without that reservation, so A
@@ -329,11 +322,11 @@ found D8. D9 was found when the block was timed whole again.
      - high
      - The count of each cycle takes the same-owner pairs with that cycle's
        reservation and start put in, from compares of their registered RIDs
-       with the other owners. The plan now says so.
+       with the other owners. The architecture states it.
      - race ``walker_rid_limit``, ``walker_two_rids_capped`` and
        ``walker_contention_random``, assertions ``a_capped_exact`` and
        ``a_walker_limit``
-   * - later D5
+   * - D5
      - A start for RID A on walker 0, last owned by RID C, reaches the
        owners in the cycle in which a request of C takes slot s. The slot's
        bits compared with the old owner mark s as owning walker 0, so s is
@@ -341,27 +334,27 @@ found D8. D9 was found when the block was timed whole again.
        C read as one RID. A fifth walker goes to A while C waits.
      - high
      - A slot taken in a cycle is compared with the owners as they are after
-       that cycle's reservation and start. The plan now says so.
+       that cycle's reservation and start. The architecture states it.
      - as D4
-   * - later D6
+   * - D6
      - A start for a new miss and a reservation for a waiting slot reach the
        owners in the same cycle on two walkers. A design that puts in one
        of them per cycle undercounts a RID, which can then take a fifth
        walker.
      - high
      - Both are put in, and the pair of the two walkers is the compare of
-       the two registered RIDs. The plan now says so.
+       the two registered RIDs. The architecture states it.
      - as D4
-   * - later D7
+   * - D7
      - The table moves from 256 to 1,024 entries. A miss of RID 700 takes a
        buffer while the old base and size are seen, and a design that checks
        the range when the read issues reads beyond the old table.
      - high
      - The range is checked against the ``DT_SIZE`` of the cycle the buffer
        is taken, which comes from the same register stage as ``DT_BASE``, and
-       a RID out of range presents no read. The plan now says so.
+       a RID out of range presents no read. The architecture states it.
      - unit ``ctx`` (``table_move``), race ``dt_base_halves``
-   * - later D8
+   * - D8
      - A reservation and a start name the same walker in one cycle. The
        owner takes the start's RID, but the walker's bits were set for the
        slots of both RIDs, so a slot of the reservation's RID reads as a
@@ -371,13 +364,13 @@ found D8. D9 was found when the block was timed whole again.
      - The walker's bits follow the start, as the owner does, and an
        assertion holds ``sk_ptw`` to never naming one walker twice.
      - assertion ``a_start_rsv_apart`` in every test
-   * - later D9
+   * - D9
      - Timed whole from its unit layouts, the block misses 2.5 ns by
        160.1 ps from ``rst_n``, which the context unit's miss acknowledge,
        fetch done and buffer-available flag carried into the slot state of
        the request unit.
      - high
-     - These three no longer pass through a gate with ``rst_n``. The
+     - These three do not pass through a gate with ``rst_n``. The
        acknowledge and done follow registers clear from the second cycle of
        reset, and the flag may be high in reset, where no miss comes.
      - ``make pnr``, the block timed whole, assertion

@@ -876,11 +876,13 @@ named only by misrouted completions, two request slots, two translation
 slots, one page request group, two ITags, a link that holds two messages and
 two page-table changes. ``model/atc_pipeline.m`` models the lookup
 pipeline cycle by cycle with its fills, replays, stale marks, scans and the
-epoch drain, with only the stalls and holes stated above. It checks the
-completion invariant of the specification and that the block cannot deadlock.
+epoch drain, with only the stalls and holes stated above, at two request
+slots, two translation slots, two pages, two ways, one queue entry, three
+requests and two invalidations. It checks the completion invariant of the
+specification and that the block cannot deadlock.
 
-Writing the pipeline model settled these rules, which are stated above and
-which the RTL follows:
+The pipeline model checks these rules, which are stated above, and the RTL
+must follow them:
 
 - A hit or replay of the old epoch gives up its translation in cycle 3 when
   its slot is not free to leave, as at the flip.

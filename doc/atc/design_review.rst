@@ -1,22 +1,24 @@
 Address translation cache design review
 =======================================
 
-The plan of the translation cache was reviewed before design work by a
-reviewer who had only the requirements and the plan, and who worked concrete
-cases through it. Five faults and one budget that did not hold were found, and
-each is fixed in the architecture and the interface specification. The
-reviewer also recomputed the other budgets and found them sound: all-hit
-forwarding at one operation a cycle with about five slots busy, a hit
-presented in cycle 4 against a limit of 5, about 0.062 translation completions
-a cycle against 0.05, a single-page invalidation completed in about 10 cycles
-against 16, and about 3% of the pipeline lost to single-page invalidations
-every 32 cycles. Cycle 0 was the tightest stage at 400 MHz because of the
-choice among 64 parked slots, so that choice is made a cycle ahead.
+Each row of the table is a fault found by working concrete cases through the
+plan of the translation cache. Rows A1 to A5 are faults of the design, and
+row A6 is a budget that did not hold. Each is fixed in the architecture and
+the interface specification.
+
+The other budgets hold when recomputed from the architecture. All hits are
+forwarded at one operation a cycle with about five slots busy, a hit is
+presented in cycle 4 against a limit of 5, the design takes about 0.062
+translation completions a cycle against 0.05, a single-page invalidation
+completes in about 10 cycles against 16, and single-page invalidations every
+32 cycles take about 3% of the pipeline. Cycle 0 is the tightest stage at
+400 MHz because of the choice among 64 parked slots, so that choice is made a
+cycle ahead.
 
 Tests are named with their bench (``unit/req``, ``unit/inv``, ``top`` or
-``sys`` under ``dv/atc``) and described in the test plan. None of these
-benches or tests exists yet, because the block has no RTL, so every name
-below is a planned one.
+``sys`` under ``dv/atc``) and described in the test plan. The block has no
+RTL, so none of these benches or tests exists and every name below is a
+planned one.
 
 .. list-table::
    :header-rows: 1
@@ -105,8 +107,8 @@ below is a planned one.
      - high
      - The entry arbiter limits each function's fills, replays and
        re-lookups to one in ``ATC_FAIR_INTERVAL`` (16) cycles while another
-       function's operations wait. The isolation target is measured with 64 functions taking turns
-       at the port, against the same run with the hostile function's turns
-       left idle.
+       function's operations wait. The isolation target compares 64
+       functions taking turns at the port with the same run in which the
+       hostile function's turns are left idle.
      - sys ``isolation_denied``, ``isolation_silent_pri``,
        ``isolation_distinct_miss`` (figures)

@@ -23,8 +23,8 @@ Make targets
 ------------
 
 A block whose file list names no source is reported as not built. Each target
-prints one line for it and checks nothing, and the other two blocks run as
-before.
+prints one line for it and checks nothing, and runs the other two blocks in
+full.
 
 .. list-table::
    :header-rows: 1
@@ -51,15 +51,18 @@ before.
      - runs ``model/atc_protocol.m`` and ``model/atc_pipeline.m``, and fails
        while either is missing
 
-Once the file list names a source, every target treats the block as built,
-and a target then fails where the block lacks what it checks (benches, cover
-points, proofs or mutant rows), as it does for the other blocks.
+Once the file list names a source, every target treats the block as built.
+``make test``, ``make coverage`` and ``make mutants`` then fail while the
+block has no benches, cover points or mutant rows, as they do for the other
+blocks. ``make formal`` prints ``atc: no proofs listed`` and passes without
+running anything for the block while the ``Makefile`` lists no proof in
+``PROOFS_atc`` or ``PROOF_SIMS_atc``.
 
 Targets missed
 --------------
 
-None has been measured. Each target figure of the architecture is
-unmeasured until its test in the system suite exists.
+None is measured. The system suite that measures the target figures of the
+architecture is not written.
 
 Not run
 -------
@@ -106,5 +109,7 @@ These follow from the architecture and are expected, not measured.
   drain and ask again in turn.
 - The constants of the bounds (the pipeline pass *P* = 32 *S* + 64, 1,024
   cycles per wait round, four cycles per scan operation) are estimates from
-  the architecture, to be confirmed by measurement once the RTL exists.
+  the architecture and are not measured.
 - The fault log takes up to three faults a cycle, which costs area.
+- The two protocol models run at the small sizes given in the Protocol
+  models section of the architecture.

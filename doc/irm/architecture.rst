@@ -1,14 +1,16 @@
 Sikasso interrupt remapper architecture
 =======================================
 
-The remapper is built from six units around one lookup pipeline. ``sk_irm_msi``
-takes MSIs from the port into 32 interrupt slots and owns the pipeline entry.
-``sk_irm_cache`` carries cycles 1 to 4 of the pipeline, holds the entry cache
-and fetches entries from memory. ``sk_irm_post`` carries out postings and
-drives ``m_int``. ``sk_irm_cmd`` runs the command ring, ``sk_irm_log`` the
-fault log and the block's own interrupt, and ``sk_irm_csr`` the registers and
-the memory port. The units share the definitions of ``rtl/irm/sk_irm_defs.vh``
-and the library modules of ``rtl/lib``.
+The remapper is built from seven units around one lookup pipeline.
+``sk_irm_msi`` takes MSIs from the port into 32 interrupt slots and owns the
+pipeline entry. ``sk_irm_cache`` carries cycles 1 to 4 of the pipeline, holds
+the entry cache and fetches entries from memory. ``sk_irm_post`` carries out
+postings and drives ``m_int``. ``sk_irm_cmd`` runs the command ring,
+``sk_irm_log`` the fault log and the block's own interrupt, and ``sk_irm_csr``
+the registers. ``sk_irm_csr_axi`` holds the AXI memory port with its read and
+write arbiters and the guard of stray responses. The units share the
+definitions of ``rtl/irm/sk_irm_defs.vh`` and the library modules of
+``rtl/lib``.
 
 .. code-block:: text
 
@@ -29,11 +31,13 @@ and the library modules of ``rtl/lib``.
      | cmd      |     |  ring writes, own interrupt   |
      +--+-------+     +---------------+---------------+
         |                             |
-     +--v-----------------------------v------------------------+
-     |  sk_irm_csr: APB4 registers, AXI memory-port arbiter     |
-     +----------------------+----------------------------------+
-                            |            |
-                          s_apb        m_axi
+     +--v-----------------------------v-----+   +--------------+
+     |  sk_irm_csr_axi: AXI memory port,    |   |  sk_irm_csr: |
+     |  read and write arbiters, guard      |   |  APB4        |
+     +-----------------+--------------------+   |  registers   |
+                       |                        +------+-------+
+                     m_axi                             |
+                                                     s_apb
 
 Lookup pipeline
 ---------------
@@ -429,30 +433,30 @@ table says otherwise. Handshake channels use valid and ready.
      - cmd, cmd, msi to log
      - one-cycle events that set ``IRQ_STATUS`` bits
    * - ``fetch_ar_*``, ``fetch_r_*``
-     - cache, csr
+     - cache, csr_axi
      - entry reads: valid, ready, engine, address; read beat with engine,
        data and error
    * - ``cmd_ar_*``, ``cmd_r_*``, ``cmd_aw_*``, ``cmd_b_*``
-     - cmd, csr
+     - cmd, csr_axi
      - command read and completion store (address and 32-bit data)
    * - ``eng_aw_*``, ``eng_r_*``, ``eng_b_*``
-     - post, csr
+     - post, csr_axi
      - atomics: engine, address, ``awatop``, 64-bit operand; read beat with
        engine, 128-bit data and error; write response with engine and error
    * - ``log_aw_*``, ``log_b_*``
-     - log, csr
+     - log, csr_axi
      - record write (address and 128-bit data), write response with error
    * - ``cfg_*``, ``st_*``
      - csr to units, units to csr
      - register fields, status and event pulses
 
-The memory-port arbiter in ``sk_irm_csr`` takes the read sources (fetches and
-command reads) round robin on the AR channel, and the write sources (engines,
-completion store and log) round robin on AW and W, issuing the address and
-data of one write together. Every source owns its AXI IDs and has at most one
-transaction outstanding per ID, which is its credit, so no source can take
-another's. The guard keeps one read and one write bit per ID and drops a
-response that finds its bit clear.
+The read arbiter of ``sk_irm_csr_axi`` takes the read sources (fetches and
+command reads) round robin on the AR channel, and its write arbiter takes the
+write sources (engines, completion store and log) round robin on AW and W,
+issuing the address and data of one write together. Every source owns its AXI
+IDs and has at most one transaction outstanding per ID, which is its credit,
+so no source can take another's. The guard keeps one read and one write bit
+per ID and drops a response that finds its bit clear.
 
 Memory port timing
 ------------------
@@ -477,19 +481,13 @@ error or runs past five minutes.
 
    * - model
      - size
-     - states
-     - run time
    * - ``model/irm_posting.m``
      - two engines, a buffer of one or two, two vectors in one or two words,
        three interrupts, one SN change, one migration, one SLVERR
-     - 3,680,106
-     - 49 to 64 s
    * - ``model/irm_invalidation.m``
      - three slots, one fetch engine, two ways, two handles, two requesters,
        three interrupts, threshold 2, one entry change and one completion
        wait
-     - 878,715
-     - 110 to 118 s
 
 The posting model checks that no posted vector is lost, that a stored
 vector stays pending until software takes it, that at most one posting per
@@ -498,10 +496,10 @@ has issued its AtomicStore, that non-urgent postings send at most one
 notification for each change of ON from clear to set, that an urgent posting
 under SN notifies, that no response reaches an engine that does not wait for
 it, and that every interrupt ends. It leaves out epochs, the guest's own runs
-outside notifications (with them it took 196 s), more than one descriptor,
-completion waits and reset, and it treats each compare-and-swap retry loop as
-one step. Fourteen planted faults, among them the urgent rule of the plan
-before review, were each caught.
+outside notifications, more than one descriptor, completion waits and reset,
+and it treats each compare-and-swap retry loop as one step. Fourteen planted
+faults were each caught, among them an urgent posting under SN that notifies
+only while ON is clear (design review M3).
 
 The invalidation model checks the completion-wait invariant at every atomic
 issue and every delivery, that no replay or fill carries an entry removed by
@@ -509,18 +507,17 @@ an invalidation ahead of it, that every accepted interrupt is counted once,
 that every waiting slot is on exactly the list of its fetch, one containment
 fault per containment, that a slot parks at most once and only a re-lookup
 takes an engine while a slot is parked, and that every slot, engine, posting
-and delivery can drain. It has one fetch engine (two in a run without the drain property),
-never evicts with two ways (one way in a run without the drain property),
-runs one completion wait, and has no credits, queue depths, fault log,
+and delivery can drain. It has one fetch engine, never evicts from its two
+ways, runs one completion wait, and has no credits, queue depths, fault log,
 posting merges, reserved or range faults, or reset. Replays of a fetch take
 any fair order and re-lookups any parked slot, which includes the design's
-round-robin orders. A run with the exact pointers took 271 s, too close to
-the limit.
-Six planted faults, among them the stale marking of the plan before review
-(M1), were each caught, and so were a new miss taking a freed engine while
-a slot is parked and a re-lookup without its gap.
+round-robin orders. Six planted faults were each caught, among them a stale
+mark that stops only fills (design review M1), and so were a new miss taking
+a freed engine while a slot is parked and a re-lookup without its gap.
 
-Writing the models settled the rules below, which the RTL follows:
+The invalidation model checks the first five rules below and the posting
+model the sixth, and the RTL follows all six. The seventh is a requirement
+on the memory, which the posting model assumes.
 
 - A fill or replay tests its fetch's stale bit in cycle 1. A stale replay is
   cancelled and its slot goes back on its fetch's list.
@@ -535,7 +532,7 @@ Writing the models settled the rules below, which the RTL follows:
   and issuing the AtomicStore closes merging in the same cycle.
 - The memory must leave a word unchanged when an atomic returns an error.
 
-The counterexamples found while writing them are directed tests: an
+The following races of the models are also directed tests: an
 invalidation that meets the fill of its handle (C1), one that meets the first
 granted replay of two coalesced interrupts (C2), the same with invalidate-all
 and a second waiting slot (C3), a notification carried by a delayed

@@ -1,21 +1,17 @@
 Interrupt remapper design review
 ================================
 
-The plan of the remapper was reviewed before design work by a reviewer who
-had only the requirements and the plan, and who worked concrete cases through
-it. Five faults were found, and each is fixed in the architecture and the
-interface specification. The reviewer also recomputed four budgets and found
-them sound: a remapped hit presents ``m_int_valid`` in cycle 5, 16 engines
-give about 0.078 postings a cycle against 0.06 at 100 cycles of memory
-latency, each pipeline stage fits a 2.5 ns cycle, and one AXI ID per engine
-meets the ID rule of atomic transactions. Four later faults were found when
-the completion bound was derived and the changed design was reviewed again:
-M6 in the set index, M7 in the derivation of the bound, and M8 and M9, two
-waits without a bound. M10 and M11 were found in the released design, and the
-changed fetch engine and register map were then reviewed again, which gave
-M12 and M13. Tests are
-named with their suite (``top`` or ``sys`` under ``dv/irm``) and described in
-the test plan.
+Each row of the table is a fault found by working concrete cases through the
+plan of the remapper and through the changed design. Every fault is fixed in
+the architecture and the interface specification, and the last column names
+the test or run that covers it. Tests are named with their suite (``top`` or
+``sys`` under ``dv/irm``) and described in the test plan.
+
+Four budgets hold when recomputed from the design. A remapped hit presents
+``m_int_valid`` in cycle 5, 16 engines give about 0.078 postings a cycle
+against 0.06 at 100 cycles of memory latency, each pipeline stage fits a
+2.5 ns cycle, and one AXI ID per engine meets the ID rule of atomic
+transactions.
 
 .. list-table::
    :header-rows: 1
@@ -100,7 +96,8 @@ the test plan.
      - At least 6 engines are busy when ``post_space`` is low, and each
        other interrupt is charged a sixth of an engine occupancy, which
        raises its term in the bound to ⌈11\ *L*/24⌉ + 14\ *R* + 32.
-     - the top-level runs check the bound, and none has exceeded it
+     - the completion bound, checked by ``make test`` in every top-level and
+       system test within the limits listed in ``doc/irm/known_issues.rst``
    * - M8
      - Eight fetch engines are busy and slot S parks. An engine frees, and
        before S's re-lookup reaches cycle 3 a new miss already in the
@@ -112,8 +109,9 @@ the test plan.
        and only the re-lookup in its cycle 3 may take one. A slot parks at
        most once.
      - task ``test_park_priority`` of the cache unit testbench, the bound
-       checker of ``sk_irm_cache``, and the completion bound checked in
-       every top-level test
+       checker of ``sk_irm_cache``, and the completion bound, checked by
+       ``make test`` in every top-level and system test within the limits
+       listed in ``doc/irm/known_issues.rst``
    * - M9
      - Slots waiting on one fetch were replayed lowest first. MSIs of the
        same handle that keep joining the fetch in lower slots are each
@@ -121,8 +119,9 @@ the test plan.
      - low
      - Replays of a fetch go round robin, from the lowest slot above the
        one replayed last.
-     - the bound checker of ``sk_irm_cache`` and the completion bound
-       checked in every top-level test
+     - the bound checker of ``sk_irm_cache`` and the completion bound,
+       checked by ``make test`` in every top-level and system test within
+       the limits listed in ``doc/irm/known_issues.rst``
    * - M10
      - An MSI misses and its entry read is held while software moves the
        table and publishes invalidate-all and a completion wait. The read
@@ -154,9 +153,8 @@ the test plan.
      - top ``table_base_halves``
    * - M13
      - A fetch whose handle the new ``TABLE_SIZE`` puts beyond the table is
-       stale when its beat is discarded. The plan did not say that the range
-       decision clears the stale bit, and read as if the engine replayed and
-       asked to read again without end.
+       stale when its beat is discarded. Unless the range decision clears
+       the stale bit, the engine replays and asks to read again without end.
      - medium
      - The range decision is taken in the read state and clears the stale
        bit as a granted read does, so the replays end the engine.

@@ -72,7 +72,8 @@ Weaknesses
   checked in every test, but not proved. It is loose, because its term *K*
   grows with the interrupt's own lifetime. The scoreboard checks it only for
   interrupts that saw no refused ``m_int`` presentation, and holds the
-  others to 2,200 cycles (8,000 in the random tests). Dropped faults and
+  others to 2,200 cycles (8,000 in the random tests and 20,000 in
+  ``table_move_random``). Dropped faults and
   containment drops have no end seen at the ports and are not checked.
   Among identical faults the oldest interrupt is credited, so measured waits
   are upper estimates.

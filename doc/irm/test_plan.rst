@@ -7,13 +7,13 @@ at its pipeline ports, and the unit bench of the posting unit
 (``dv/irm/unit/post``) drives ``sk_irm_post`` with results, memory responses
 and ``m_int`` back-pressure. The top-level suite (``dv/irm/top``) drives
 ``sk_irm`` through the MSI, memory, APB and interrupt-port models, and checks
-every message, posting, fault record and register against the reference
-model. Every test runs from a fixed seed with the bound checkers of
-``dv/sva``. The coverage run (``dv/cov/coverage.py --block=irm``) builds every
-bench with line and branch coverage and with the covergroups of
-``dv/cov/sk_irm_cover.sv``, and must reach 90% of the lines and of the
-branches of ``rtl/irm``. Lines excluded from that figure are listed with their
-reasons in ``dv/cov/exclusions.txt``.
+every message, posting, fault record and register against the reference model.
+Every test runs from a fixed seed with the bound checkers of ``dv/sva``.
+``make coverage BLOCK=irm`` builds every bench with line and branch coverage
+and with the covergroups of ``dv/cov/sk_irm_cover.sv``, and must reach 90% of
+the lines and of the branches, counted together over ``rtl/irm`` and the
+modules of ``rtl/lib`` that the remapper instantiates. Lines excluded from
+that figure are listed with their reasons in ``dv/cov/exclusions.txt``.
 
 Unit benches
 ------------
@@ -37,13 +37,14 @@ Unit benches
        owned by requesters 0x0D00 + *k*, the 1,952 layouts of aligned blocks
        of 4 to 4,096 handles for 2 to 64 devices with at most 256 handles in
        use (no set above four), and the 8 x 8 and 16 x 16 layouts in blocks
-       of 64 and 4,096 handles filled and looked up again with every second
-       lookup a hit. While a slot is parked, a new miss parks even with an
-       engine free, so the parked slot takes the engine. A stale engine whose
-       table base moved while its read was out reads again at the new base,
-       after a stale beat and between its fill and its replays, and a table
-       size cut below the handle of a read in flight ends it with no second
-       read and a HANDLE_RANGE fault for every waiting slot.
+       of 64 and 4,096 handles, filled by a first pass of lookups, after
+       which every lookup of a second pass must hit. While a slot is parked,
+       a new miss parks even with an engine free, so the parked slot takes
+       the engine. A stale engine whose table base moved while its read was
+       out reads again at the new base, after a stale beat and between its
+       fill and its replays, and a table size cut below the handle of a read
+       in flight ends it with no second read and a HANDLE_RANGE fault for
+       every waiting slot.
    * - ``post``
      - Posting against a memory with real descriptors, both atomics, 1 to
        300 cycles of latency, responses out of order between engines and in
@@ -187,37 +188,37 @@ cycle offset of a window.
      - Three MSIs coalesce on one fetch, and an invalidation and a completion
        wait come between the fill and the delayed replays. Nothing uses the
        old entry after the wait, and no atomic reaches the descriptor freed
-       after it (review M1).
+       after it (design review M1).
    * - ``invalidation_between_read_and_fill``
      - The entry changes and is invalidated while its read is outstanding, and
        the interrupts use the new entry.
    * - ``inv_race_fill``
      - An invalidation swept over every cycle offset around the return of an
        outstanding read of its handle. The old entry is never cached behind it
-       (model counterexample C1).
+       (invalidation model race C1).
    * - ``inv_race_replay``
      - Two coalesced MSIs on a handle made not present, with the invalidation
-       swept around the first replay (C2).
+       swept around the first replay (invalidation model race C2).
    * - ``inv_race_all``
      - As ``inv_race_replay``, with invalidate-all and a second waiting slot
-       (C3).
+       (invalidation model race C3).
    * - ``table_read_error_coalesced``
      - An AXI error on an entry read shared by three coalesced interrupts
        faults all three and caches nothing.
    * - ``post_words_slow_load``
      - Two postings to two words of one descriptor, the first AtomicLoad
        answered 300 cycles late. Exactly one notification, and both vectors
-       handled (posting-model counterexample).
+       handled (a race of the posting model).
    * - ``post_load_error_other_word``
      - SLVERR on an AtomicLoad, then a posting to the other word notifies
-       (posting-model counterexample).
+       (a race of the posting model).
    * - ``atomic_error_pending``, ``atomic_error_control``
      - SLVERR on the AtomicStore (no AtomicLoad, no notification) and on the
        AtomicLoad, each with its DESC_ACCESS record.
    * - ``urgent_under_sn``
      - A non-urgent and then an urgent posting under SN, and an urgent
        interrupt merged into a waiting non-urgent posting. Both urgent cases
-       notify (review M3).
+       notify (design review M3).
    * - ``migration_between_atomics``, ``sn_change_between_atomics``
      - NDST or SN changed by compare-and-swap between the two atomics of a
        posting. The notification follows the old control word, and no vector
@@ -235,13 +236,13 @@ cycle offset of a window.
    * - ``contain_cycling``, ``contain_below_threshold``
      - A device cycling through uncached bad handles is contained, and one
        cycling at the highest rate below the threshold is never contained
-       (review M4).
+       (design review M4).
    * - ``reset_alone``, ``reset_mid_traffic_first_cycle``
      - Reset alone and in mid-traffic, then an MSI, an APB access and a
        command-ring doorbell from the first cycle after reset.
    * - ``reset_contained_device``
      - Reset with a contained device, then an MSI from it in the first cycle
-       after reset is served (review M5).
+       after reset is served (design review M5).
    * - ``remap_throughput_64``, ``hit_latency``, ``post_throughput_64``
      - The throughput and latency figures of record, each failing past its
        limit (0.95 per cycle, cycle 5, 0.06 per cycle). ``hit_latency`` uses
@@ -257,7 +258,7 @@ cycle offset of a window.
      - Others' throughput lost to a faulting device (single bad handles,
        cycling uncached bad handles) and to a posted storm, with 64 devices
        round robin against the same run with the attacker's turns idle, each
-       failing above 10% (review M2 and M4).
+       failing above 10% (design review M2 and M4).
    * - ``random``
      - Mixed traffic, commands, software actions and errors on seeds 1 to 6,
        with entries rewritten and descriptors moved while postings on them
