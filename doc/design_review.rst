@@ -248,7 +248,8 @@ fetch nor a fetch that ended with an error, as the channel table states.
      - high
      - No fault. The first invalidation loads the whole effective timeout
        into the shared timer and is presented at least ``ATS_TIMEOUT`` + 3
-       cycles after it reaches the trackers, as the architecture states.
+       cycles after it reaches the trackers. The architecture states that
+       it waits out the whole effective period.
      - sys ``ats_reset_outstanding``, unit ``cmd`` (reset at a timeout of
        65,536), proof ``sk_cmd_ats`` task ``wait``
    * - C7

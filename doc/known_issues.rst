@@ -82,9 +82,9 @@ Checks
 ------
 
 - The proofs of ``sk_req`` (4 slots, 8 tags, 2 requesters, 2 walkers) and
-  ``sk_ptw`` (2 walkers) show safety at small sizes (``make formal``). That every
-  accepted tag is answered depends on the other units answering and is
-  checked only in simulation. The walker proof replaces the walk cache and
+  ``sk_ptw`` (2 walkers) show safety at small sizes (``make formal``). That
+  every accepted tag is answered depends on the other units answering and
+  is checked only in simulation. The walker proof replaces the walk cache and
   containment with free models, assumes that RIDs of one domain share a
   mode, counts as key owners only walkers that take joins (a walker cut by
   containment is not one), and proves its 845-cycle walk bound only with

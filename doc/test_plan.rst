@@ -6,9 +6,9 @@ memory model and the APB driver, and check every response, memory access,
 event record and register against the reference model, which is written from
 the interface specification alone. Each test is named as it is listed in
 ``dv/top/tests.txt``, ``dv/race/tests.txt`` or ``dv/sys/tests.txt`` and runs
-from the fixed seeds listed there. Tests build their table
-images with the table tasks, and the memory model gives 50 to 300 cycles of
-latency, back-pressure and SLVERR on chosen addresses. Unless a test says
+from the fixed seeds listed there. Tests build their table images with the
+table tasks, and the memory model gives 50 to 300 cycles of latency,
+back-pressure and SLVERR on chosen addresses. Unless a test says
 otherwise, the root complex releases each successful DMA 1 to 300 cycles
 after its response and keeps the two link orders of the specification.
 

@@ -881,7 +881,7 @@ slots, two translation slots, two pages, two ways, one queue entry, three
 requests and two invalidations. It checks the completion invariant of the
 specification and that the block cannot deadlock.
 
-The pipeline model checks these rules, which are stated above, and the RTL
+The pipeline model contains these rules, which are stated above, and the RTL
 must follow them:
 
 - A hit or replay of the old epoch gives up its translation in cycle 3 when

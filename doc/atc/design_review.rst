@@ -1,15 +1,15 @@
 Address translation cache design review
 =======================================
 
-Each row of the table is a fault found by working concrete cases through the
-plan of the translation cache. Rows A1 to A5 are faults of the design, and
-row A6 is a budget that did not hold. Each is fixed in the architecture and
+Each row of the table is a case worked through the plan of the translation
+cache. Rows A1 to A5 are faults of the design, and row A6 is a budget that did
+not hold. Each is fixed in the architecture and
 the interface specification.
 
 The other budgets hold when recomputed from the architecture. All hits are
 forwarded at one operation a cycle with about five slots busy, a hit is
-presented in cycle 4 against a limit of 5, the design takes about 0.062
-translation completions a cycle against 0.05, a single-page invalidation
+presented in cycle 4 against a limit of 5, the block completes about 0.062
+translations a cycle against 0.05, a single-page invalidation
 completes in about 10 cycles against 16, and single-page invalidations every
 32 cycles take about 3% of the pipeline. Cycle 0 is the tightest stage at
 400 MHz because of the choice among 64 parked slots, so that choice is made a

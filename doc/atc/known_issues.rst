@@ -22,9 +22,9 @@ block's mutant rows are all planned in the test plan and not written.
 Make targets
 ------------
 
-A block whose file list names no source is reported as not built. Each target
-prints one line for it and checks nothing, and runs the other two blocks in
-full.
+A block whose file list names no source is reported as not built. Every
+target except ``make model`` prints one line for it and checks nothing, and
+runs the other two blocks in full.
 
 .. list-table::
    :header-rows: 1

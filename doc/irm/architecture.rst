@@ -14,30 +14,39 @@ definitions of ``rtl/irm/sk_irm_defs.vh`` and the library modules of
 
 .. code-block:: text
 
-        s_msi                                         m_int
-          |                                             ^
-     +----v-----+  p1 ops   +-----------+  results  +---+--------+
-     | sk_irm_  +---------->| sk_irm_   +---------->| sk_irm_    |
-     | msi      |<----------+ cache     |           | post       |
-     | slots,   | fill and  | tags, RAM,|           | buffer,    |
-     | arbiter, | replay    | checks,   |           | engines,   |
-     | contain  | requests  | fetches   |           | m_int arb  |
-     +--^---+---+           +--+----+---+           +--+---+-----+
-        |   |  faults          |    | faults           |   | faults
-  inv,  |   +------------+     |    +-----+     +------+   |
-  flip  |                v     |          v     v          v
-     +--+-------+     +-------------------------------+
-     | sk_irm_  +---->|  sk_irm_log: fault queue,     |--> irq
-     | cmd      |     |  ring writes, own interrupt   |
-     +--+-------+     +---------------+---------------+
-        |                             |
-     +--v-----------------------------v-----+   +--------------+
-     |  sk_irm_csr_axi: AXI memory port,    |   |  sk_irm_csr: |
-     |  read and write arbiters, guard      |   |  APB4        |
-     +-----------------+--------------------+   |  registers   |
-                       |                        +------+-------+
-                     m_axi                             |
-                                                     s_apb
+           s_msi                                         m_int
+             |                                             ^
+        +----v-----+  p1 ops   +-----------+  results  +---+--------+
+        | sk_irm_  +---------->| sk_irm_   +---------->| sk_irm_    |
+        | msi      |<----------+ cache     |           | post       |
+        | slots,   | fill and  | tags, RAM,|           | buffer,    |
+        | arbiter, | replay    | checks,   |           | engines,   |
+        | contain  | requests  | fetches   |           | m_int arb  |
+        +--^----+--+           +--+-----+--+           +--+------+--+
+           |    |                 |     |                 |      |
+           |    +---------+-------|-----+-----------------|------+
+    inv,   |       faults |       | entry reads           | atomics
+    flip   |              |       |                       |
+        +--+-------+  +---v-----+ |                       |
+        | sk_irm_  +->| sk_irm_ | |                       |
+        | cmd      |  | log     | |                       |
+        +--+-------+  +-+-----+-+ |                       |
+           |            |     |   |                       |
+           |  irq <-----+     |   |                       |
+           |                  |   |                       |
+        +--v------------------v---v-----------------------v--+
+        |  sk_irm_csr_axi: AXI memory port, read and write   |
+        |  arbiters, guard                                   |
+        +------------------------+---------------------------+
+                                 |
+                               m_axi
+
+               s_apb
+                 |
+        +--------v---------+
+        |  sk_irm_csr:     |
+        |  APB4 registers  |
+        +------------------+
 
 Lookup pipeline
 ---------------
@@ -497,9 +506,10 @@ notification for each change of ON from clear to set, that an urgent posting
 under SN notifies, that no response reaches an engine that does not wait for
 it, and that every interrupt ends. It leaves out epochs, the guest's own runs
 outside notifications, more than one descriptor, completion waits and reset,
-and it treats each compare-and-swap retry loop as one step. Fourteen planted
-faults were each caught, among them an urgent posting under SN that notifies
-only while ON is clear (design review M3).
+and it treats each compare-and-swap retry loop as one step. Each of fourteen
+faults planted alone in a copy of the model makes it report an error, among
+them an urgent posting under SN that notifies only while ON is clear (design
+review M3).
 
 The invalidation model checks the completion-wait invariant at every atomic
 issue and every delivery, that no replay or fill carries an entry removed by
@@ -511,11 +521,12 @@ and delivery can drain. It has one fetch engine, never evicts from its two
 ways, runs one completion wait, and has no credits, queue depths, fault log,
 posting merges, reserved or range faults, or reset. Replays of a fetch take
 any fair order and re-lookups any parked slot, which includes the design's
-round-robin orders. Six planted faults were each caught, among them a stale
-mark that stops only fills (design review M1), and so were a new miss taking
-a freed engine while a slot is parked and a re-lookup without its gap.
+round-robin orders. Each of six faults planted alone in a copy of the model
+makes it report an error, among them a stale mark that stops only fills
+(design review M1), and so do a new miss taking a freed engine while a slot
+is parked and a re-lookup without its gap.
 
-The invalidation model checks the first five rules below and the posting
+The invalidation model contains the first five rules below and the posting
 model the sixth, and the RTL follows all six. The seventh is a requirement
 on the memory, which the posting model assumes.
 

@@ -73,8 +73,8 @@ Weaknesses
   grows with the interrupt's own lifetime. The scoreboard checks it only for
   interrupts that saw no refused ``m_int`` presentation, and holds the
   others to 2,200 cycles (8,000 in the random tests and 20,000 in
-  ``table_move_random``). Dropped faults and
-  containment drops have no end seen at the ports and are not checked.
+  ``table_move_random``). Dropped faults and containment drops have no end
+  seen at the ports and are not checked.
   Among identical faults the oldest interrupt is credited, so measured waits
   are upper estimates.
 - ``sk_irm_post`` and ``sk_irm_cache`` synthesize under 40,000 cells but
