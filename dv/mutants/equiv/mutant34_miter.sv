@@ -613,10 +613,13 @@ module mutant34_miter (
       gold.u_cache.p4_pda_reg == gate.u_cache.p4_pda_reg &&
       gold.u_cache.p4_urgent_reg == gate.u_cache.p4_urgent_reg;
 
-  wire state_same = msi_same && (&slot_same) && (&contain_same) && cache_same && (&tag_same) &&
-      (&fetch_engine_same) && post_same && (&post_engine_same) && (&buffer_same) &&
-      (&delivery_same) && (&notify_same) && cmd_same && log_same && (&fault_same) && csr_same &&
-      axi_same;
+  // each unit whole
+  wire msi_all = msi_same && (&slot_same) && (&contain_same);
+  wire cache_all = cache_same && (&tag_same) && (&fetch_engine_same);
+  wire post_all = post_same && (&post_engine_same) && (&buffer_same) && (&delivery_same) &&
+      (&notify_same);
+  wire log_all = log_same && (&fault_same);
+  wire state_same = msi_all && cache_all && post_all && cmd_same && log_all && csr_same && axi_same;
 
   // registers without reset power up alike in both copies, as in one netlist
   always @(*) begin
@@ -627,13 +630,11 @@ module mutant34_miter (
 
   always @(*) begin
     if (initialized) begin
-      a_msi : assert (msi_same && (&slot_same) && (&contain_same));
-      a_cache : assert (cache_same && (&tag_same) && (&fetch_engine_same));
-      a_post :
-      assert (post_same && (&post_engine_same) && (&buffer_same) && (&delivery_same) &&
-          (&notify_same));
+      a_msi : assert (msi_all);
+      a_cache : assert (cache_all);
+      a_post : assert (post_all);
       a_cmd : assert (cmd_same);
-      a_log : assert (log_same && (&fault_same));
+      a_log : assert (log_all);
       a_csr : assert (csr_same);
       a_axi : assert (axi_same);
     end
